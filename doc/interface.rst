@@ -1,0 +1,689 @@
+.. ============================================================================
+.. interface.rst : Etna-BDT interface specification
+.. ============================================================================
+
+=====================================
+Etna-BDT interface specification
+=====================================
+
+1. Design
+=========
+
+Etna-BDT is a fixed-latency boosted-decision-tree classifier for a trigger
+processor. It runs on one core clock at 400 MHz, ten cycles per 40 MHz bunch
+crossing. Every crossing it takes one event of FEATURES signed 16-bit features
+from a 128-bit stream, turns each feature into a 7-bit bin index, evaluates up
+to ten trees per engine on ENGINES engines, sums the leaves per class, decides,
+and releases a 128-bit trigger word exactly 9 crossings (90 cycles) after the
+event window opened. It accepts one event every crossing and has no dead time.
+
+A model image is read from host memory over an AXI4 manager port and checked
+with a CRC-32 before it is committed. Software controls the block through
+32-bit AXI4-Lite registers and one interrupt line.
+
+1.1 Parameters
+--------------
+
+The build parameters are given in the following table. FEATURES must be a
+multiple of 8.
+
+=========== ======= ========= =====================================
+Parameter   Default Range     Meaning
+=========== ======= ========= =====================================
+FEATURES    64      16 to 64  features per event
+ENGINES     16      4 to 16   tree engines
+DEPTH       6       4 to 8    tree depth, shallower trees padded
+CLASSES     4       1 to 4    output classes
+=========== ======= ========= =====================================
+
+The derived sizes below are used throughout this document.
+
+=========== ========================== ===============================
+Name        Value                      Default
+=========== ========================== ===============================
+SLOTS       10                         trees per engine per crossing
+BEATS       FEATURES / 8               8
+GROUPS      ceil(ENGINES / 8)          2
+STAGES      ceil(log2(ENGINES))        4
+T_SCORE     DEPTH + STAGES + 41        51
+=========== ========================== ===============================
+
+2. Ports
+========
+
+Every port is synchronous to the rising edge of ``clk``. Inputs are sampled at
+the rising edge and outputs change after it. The ports are listed in the
+following table.
+
+================== ===== ===== ===============================================
+Port               Dir   Width Function
+================== ===== ===== ===============================================
+clk                in    1     core clock, 400 MHz
+rst_n              in    1     synchronous reset, active low
+orbit              in    1     orbit marker, one cycle at phase 0 of BX 0
+s_axis_tvalid      in    1     event stream beat valid
+s_axis_tdata       in    128   event stream beat
+s_axis_tuser       in    1     start of event (SOF)
+s_axis_tlast       in    1     end of event
+trig_valid         out   1     trigger word valid, one cycle at phase 0
+trig_word          out   128   trigger word (section 7)
+m_axi_aw*          out         AXI4 write address (spy)
+m_axi_w*           out         AXI4 write data (spy)
+m_axi_b*           in          AXI4 write response (spy)
+m_axi_ar*          out         AXI4 read address (loader, playback)
+m_axi_r*           in          AXI4 read data
+s_axil_*                       AXI4-Lite subordinate, 32-bit data, 12-bit address
+irq                out   1     interrupt, active high, level
+================== ===== ===== ===============================================
+
+The stream has no ``tready``; the source never waits. The AXI4 manager has 4-bit
+IDs, 32-bit addresses and 128-bit data. It drives AxSIZE 4 (16 bytes), AxBURST
+INCR, AxCACHE 0011 and AxPROT 000, and keeps RREADY and BREADY high outside
+reset. The AXI4-Lite port ignores AWPROT and ARPROT.
+
+Port timing for layout is given as a fraction of the 2.5 ns period: inputs
+arrive at most 50 % into the cycle and outputs must be valid 50 % before the
+next edge.
+
+3. Clock, reset and timebase
+============================
+
+3.1 Reset
+---------
+
+The block has one clock domain and one synchronous reset. While ``rst_n`` is
+low, and in the cycle in which it is sampled low:
+
+* no AXI4-Lite transfer is accepted (AWREADY, WREADY and ARREADY are low, and
+  BVALID and RVALID are low),
+* the AXI4 manager drives AWVALID, WVALID and ARVALID low,
+* stream beats and the orbit marker are ignored,
+* ``trig_valid`` and ``irq`` are low.
+
+Reset returns every register to its reset value, clears MODEL_OK, every counter,
+every pending interrupt and the timebase lock, and abandons a load. RAM contents
+are not reset and are not used until a load commits. The AXI4 counterparts must
+be reset with the block, as AXI requires, so no response to an earlier request
+can arrive after reset. In the first cycle with ``rst_n`` high every port may
+accept a transfer.
+
+3.2 Timebase
+------------
+
+The timebase counts the phase (0 to 9) of the 400 MHz cycle within the
+crossing, the bunch crossing number BX, and the orbit count. Cycle numbers in
+this document are counted from phase 0 of crossing n, so crossing n occupies
+cycles 0 to 9, and its event window is cycles 0 to 9.
+
+After reset the timebase is unlocked and the event path is idle. The first
+cycle with ``orbit`` high locks it: that cycle is phase 0 of the lock crossing,
+with BX 0 and orbit count 0, and the stream beat of that cycle belongs to the
+lock crossing's window. Words are released for the lock crossing and every
+crossing after it, the first one 90 cycles after the marker. No word is
+released before lock, and no input error is counted before lock. The phase
+never moves again until the next reset.
+
+BX advances by one at every phase 0. At the crossing after the one with
+BX + 1 >= ORBIT_LEN it wraps to 0 and the orbit count advances by one. Later
+markers are checked against the counted timebase as given in the following
+table. The same rule holds whether RUN is set or not.
+
+====================================== ==============================================
+Marker                                 Response
+====================================== ==============================================
+at phase 0 of a crossing that wraps    expected, no error
+at phase 0 of any other crossing       BX reloaded to 0 and orbit count advanced for
+                                       this crossing, ERR_ORBIT counted, word flag,
+                                       ORBIT_ERR interrupt
+at phase 1 to 9                        ERR_ORBIT counted, word flag of the crossing
+                                       holding that cycle, ORBIT_ERR interrupt,
+                                       counters unchanged
+none at a crossing that wraps          BX wraps as usual, ERR_ORBIT counted, word
+                                       flag, ORBIT_ERR interrupt
+====================================== ==============================================
+
+A crossing with more than one of these events counts and interrupts once.
+STATUS.LOCKED shows the lock. RUN and lock are independent.
+
+4. Event input
+==============
+
+4.1 Framing
+-----------
+
+An event is BEATS beats of 128 bits. Beat k carries features 8k to 8k+7, with
+feature 8k+i in bits 16i+15 to 16i as a two's complement number. The first
+beat has ``s_axis_tuser`` set and the last has ``s_axis_tlast`` set. Beats
+need not be on consecutive cycles.
+
+Each crossing has one event window, its cycles 0 to 9, and one event slot. A
+framer checks the stream beat by beat after lock, with the states IDLE, OPEN
+(an event is being received, k beats so far) and DROP (beats are discarded
+until the next tlast). The rules are applied in the following order to each
+cycle with ``s_axis_tvalid`` high.
+
+1. A beat with SOF while OPEN first closes the open event as short.
+2. A beat with SOF starts an event when the window's slot is still empty and
+   the event could still end in time (phase + BEATS - 1 <= 9). The slot is
+   taken and the beat is beat 0. Otherwise the SOF is an extra event: it is
+   counted (ERR_EXTRA) and the framer goes to DROP. Nothing of an extra event
+   is written.
+3. A beat without SOF while IDLE is a stray beat. It is counted (ERR_STRAY) and
+   dropped.
+4. A beat without SOF while DROP is dropped without a count.
+5. While OPEN, a beat is stored as the next beat of the event.
+6. A beat with tlast ends the event: with BEATS beats it is valid, with fewer
+   it is short. The framer goes to IDLE. In DROP, a beat with tlast returns the
+   framer to IDLE.
+7. The BEATS-th beat without tlast ends the event as long, and the framer goes
+   to DROP for the rest of it.
+
+After the beat of phase 9 is processed, an event still OPEN is late and the
+framer goes to DROP. The window's status is then final: the status of the event
+that took the slot, or missing when no event took it. The statuses are listed
+in the following table.
+
+======== ===== ================================================= ============
+Status   Code  Cause                                             Counter
+======== ===== ================================================= ============
+valid    0     BEATS beats, SOF on the first, tlast on the last  none
+short    1     tlast before beat BEATS-1, or SOF while open      ERR_SHORT
+long     2     no tlast on beat BEATS-1                          ERR_LONG
+late     3     not ended by phase 9                              ERR_LATE
+missing  4     no event took the slot                            ERR_MISSING
+playmiss 5     playback line not available (section 11)          ERR_PLAY
+======== ===== ================================================= ============
+
+Every crossing whose status is not valid is evaluated as the known invalid
+event, with all features zero, and its word carries the status. Each status
+other than valid, each extra event and each stray beat raises the INPUT_ERR
+interrupt. A SOF beat that also has tlast is a one-beat event and closes as
+short.
+
+4.2 Event path
+--------------
+
+The event path is a fixed schedule with no stalls. The windowed event is
+buffered, binned and evaluated in the crossings that follow, and three
+crossings are in evaluation at any time. Its word is released at cycle 90,
+phase 0 of crossing n+9, for every build, model and input. The release time
+depends only on the timebase.
+
+5. Arithmetic
+=============
+
+5.1 Binning
+-----------
+
+Each feature f has a sorted list of up to 127 distinct signed 16-bit cuts
+c[0] < c[1] < ... The list is padded to 127 entries with 32767. The bin of a
+feature value x is the number of cuts c with c < x, from 0 to 127.
+
+5.2 Trees
+---------
+
+Every tree is a complete binary tree of DEPTH levels. A node holds a feature
+index (6 bits) and a bin cut k (7 bits). The event goes left when
+bin(x) <= k, which is the same as x <= c[k] (BRANCH_LEQ). A feature exactly
+equal to a cut goes left. A feature index at or above FEATURES reads bin 0.
+
+Nodes of level l are numbered 0 to 2^l - 1 from the left. The children of node
+j are 2j (left) and 2j+1 (right), and leaf j of a tree is reached through the
+node path whose left-right bits, level 0 first, spell j. A tree shallower than
+DEPTH is padded with nodes of cut 127, which always go left, and every leaf
+under such a node holds the same value.
+
+5.3 Sums
+--------
+
+Engine e evaluates the ten trees of slots 0 to 9. Tree t = s * ENGINES + e is
+tree e of slot s. Leaves are signed 16-bit. The slot sum is the exact sum of
+the ENGINES leaves of one slot. Every slot belongs to one class through the
+slot class map.
+
+Class c starts each crossing at its base score B[c]. For s = 0 to 9, when slot
+s belongs to class c, the score becomes sat(score + slot sum), where sat()
+clamps to the 18-bit signed range -131072 to 131071. Scores never wrap. A class
+owning no slot keeps its base score. Classes at or above CLASSES report 0.
+
+The class bit c is set when score[c] >= T[c], with the signed 18-bit threshold
+T[c]. Classes at or above CLASSES have the class bit clear.
+
+5.4 Trigger bits and masks
+--------------------------
+
+A crossing is unmasked when all of these hold:
+
+* RUN was set in cycle 0 of the crossing,
+* its status is valid,
+* MODEL_OK was set in every cycle from cycle 0 to cycle T_SCORE of the
+  crossing.
+
+The last rule masks every event whose evaluation overlapped a load, and a load
+that starts and commits inside that span still masks it. A class c is a
+candidate when the crossing is unmasked and its class bit is set. The trigger
+bit c is then decided by the prescale PRESCALE[c] and a per-class counter that
+starts at 0:
+
+* PRESCALE 0: the trigger bit is never set,
+* PRESCALE N >= 1: each candidate advances the counter, and the candidate that
+  brings it to N sets the trigger bit and returns it to 0. N = 1 accepts every
+  candidate.
+
+Candidates are taken in crossing order at cycle T_SCORE of their crossing. A
+write to PRESCALE[c] accepted in cycle w clears the counter of class c at the
+end of cycle w. A candidate decided in cycle w itself uses the old value and
+count.
+
+6. Latency and output
+=====================
+
+The word of crossing n is presented on ``trig_word`` with ``trig_valid`` high
+for exactly one cycle, at cycle 90 of crossing n, which is phase 0 of crossing
+n+9. Every crossing from the lock crossing on yields one word, whatever its
+status or mask. ``trig_word`` is meaningful only while ``trig_valid`` is high.
+
+7. Trigger word
+===============
+
+The trigger word has the fields given in the following table. Bits not listed
+are zero.
+
+========= ====== ==========================================================
+Bits      Field  Meaning
+========= ====== ==========================================================
+17:0      SCORE0 score of class 0, signed
+35:18     SCORE1 score of class 1, signed
+53:36     SCORE2 score of class 2, signed
+71:54     SCORE3 score of class 3, signed
+75:72     CLASS  class bits
+79:76     TRIG   trigger bits
+91:80     BX     bunch crossing number
+107:92    ORBIT  orbit count, low 16 bits
+110:108   STATUS event status (section 4.1)
+111       PLAY   event came from playback
+112       RUN    RUN as sampled in cycle 0
+113       MODEL  MODEL_OK held from cycle 0 to T_SCORE
+114       OERR   orbit marker error in this crossing
+127:120   SEQ    crossing sequence number, low 8 bits, 0 at the lock crossing
+========= ====== ==========================================================
+
+Scores and class bits are reported for every crossing, masked or not. They
+are defined only where MODEL is set, because the tables may be in the middle
+of a load otherwise. The same word is the word beat of a spy line.
+
+8. Model image
+==============
+
+8.1 Layout
+----------
+
+The model image is a sequence of 128-bit words in host memory. Word i occupies
+bytes 16i to 16i+15, little endian: byte j of the word holds bits 8j+7 to 8j.
+The words follow in the order given in the following table.
+
+============ ====================================== =========================
+Words        Content                                Count
+============ ====================================== =========================
+0            header                                 1
+1            base scores                            1
+2            thresholds and slot class map          1
+3 ...        cut rows                               BEATS x 127
+...          node rows                              GROUPS x 10 x (2^DEPTH-1)
+...          leaf rows                              GROUPS x 10 x 2^DEPTH
+last         trailer                                1
+============ ====================================== =========================
+
+At the default build the image holds 3560 words (56960 bytes).
+
+The header fields are given in the following table.
+
+======== =========== =====================================================
+Bits     Field       Value
+======== =========== =====================================================
+31:0     MAGIC       0x414E5445 (the bytes "ETNA")
+39:32    VERSION     1
+47:40    FEATURES    build value
+55:48    ENGINES     build value
+59:56    DEPTH       build value
+63:60    CLASSES     build value
+79:64    TREES       trees in the model, at most 10 x ENGINES
+111:80   LENGTH      image length in bytes, trailer included
+127:112  reserved    0
+======== =========== =====================================================
+
+Word 1 holds base score B[c] in bits 18c+17 to 18c. Word 2 holds threshold
+T[c] in bits 18c+17 to 18c and the class of slot s in bits 72+2s+1 to 72+2s.
+Fields of classes at or above CLASSES are zero. All other bits are zero.
+
+Cut rows come in step order k = 0 to 6. Step k has BEATS x 2^k rows, and row
+r = b x 2^k + p holds, for lane i in bits 16i+15 to 16i, the cut that step k of
+the binary search compares for feature 8b+i after the decision prefix p:
+
+    c[p x 2^(7-k) + 2^(6-k) - 1]
+
+Node rows come in level order l = 0 to DEPTH-1, and within a level in group
+order g = 0 to GROUPS-1. Each has 10 x 2^l rows, and row r = s x 2^l + j holds
+node j of level l of slot s for engine 8g+i in bits 16i+12 to 16i: the feature
+index in bits 12 to 7 and the bin cut in bits 6 to 0 of the field. Leaf rows
+come in group order, 10 x 2^DEPTH rows each, and row r = s x 2^DEPTH + j holds
+leaf j of slot s for engine 8g+i in bits 16i+15 to 16i. Fields of engines at or
+above ENGINES are zero.
+
+The trailer holds in bits 31:0 the CRC-32 of every preceding byte of the image,
+as zlib's crc32 computes it (IEEE polynomial, reflected, initial and final
+value 0xFFFFFFFF). Its other bits are zero.
+
+8.2 Slot class map
+------------------
+
+A class owns whole slots, so a class has a tree quota that is a multiple of
+ENGINES. At the default build with four classes the usual split is 3, 3, 2 and
+2 slots (48, 48, 32 and 32 trees). Unused trees have all leaves zero.
+
+9. Model loader and AXI4 port
+=============================
+
+9.1 Load sequence
+-----------------
+
+Software writes MODEL_BASE, MODEL_LEN and, for a non-contiguous image,
+MODEL_LINE and MODEL_STRIDE, then writes CTRL with LOAD set. It polls
+STATUS.MODEL_OK, or waits for the LOAD_DONE interrupt, and then sets RUN.
+
+The loader latches the four registers when the load starts, so later writes
+apply to the next load. MODEL_OK is clear from the cycle after the LOAD write is
+accepted until the commit. The image is read as lines: line m starts at
+MODEL_BASE + m x MODEL_STRIDE and holds MODEL_LINE bytes, the last line
+holding what remains of MODEL_LEN. The reset values (4096 and 4096) make one
+contiguous image.
+
+The load parameters must be multiples of 16, with MODEL_LEN and MODEL_LINE
+nonzero and MODEL_STRIDE >= MODEL_LINE. Otherwise the load ends at once with
+cause PARAM and no read is issued.
+
+Each image word writes one row of the tables it addresses as it arrives. The
+header is checked against the build when word 0 arrives. The load commits when
+the trailer arrives, the CRC matches, and no error occurred. At the commit
+MODEL_OK is set, STATUS.CAUSE becomes OK and the LOAD_DONE interrupt is raised.
+The commit takes place at most 4 cycles after the trailer beat is accepted.
+The LOAD_DONE bit of IRQ_STATUS is set in the same cycle as MODEL_OK, so with
+LOAD_DONE enabled ``irq`` rises in the first cycle MODEL_OK reads set.
+
+9.2 Errors
+----------
+
+The load ends with an error for the causes in the following table. The first
+cause is recorded.
+
+======= ===== =====================================================
+Cause   Code  Condition
+======= ===== =====================================================
+NONE    0     no load since reset
+OK      1     committed
+SLVERR  2     a read beat returned SLVERR
+DECERR  3     a read beat returned DECERR
+CRC     4     trailer CRC differs from the computed CRC
+HEADER  5     MAGIC, VERSION, FEATURES, ENGINES, DEPTH or CLASSES
+              differs from the build, or TREES > 10 x ENGINES
+LENGTH  6     LENGTH differs from MODEL_LEN or from the length the
+              build needs
+ABORT   7     CTRL.ABORT written during the load
+PARAM   8     load parameters invalid (section 9.1)
+======= ===== =====================================================
+
+After an error the loader issues no new read, writes no further row, accepts
+every beat of the reads already issued, and then goes idle. MODEL_OK stays
+clear, STATUS.CAUSE holds the cause and the LOAD_ERR interrupt is raised when
+the loader goes idle. STATUS.BUSY is set from the LOAD write until idle, and
+STATUS.DRAIN while reads are drained after an error.
+
+LOAD written while a load runs is ignored. ABORT written while no load runs is
+ignored. A write with both LOAD and ABORT set acts as ABORT only.
+
+9.3 AXI4 read rules
+-------------------
+
+Reads are INCR bursts of 1 to 16 beats of 16 bytes that never cross a 4 KB
+boundary or a line end. The loader uses ARID 0 and playback ARID 1. At most 16
+reads are outstanding in total, from the AR handshake to the beat with RLAST.
+Responses of one ID return in order. Requests of the two sources are
+arbitrated round-robin. The loader keeps up to 16 reads outstanding. Beats
+with an ID of no source are dropped.
+
+The spy writes with AWID 2, INCR bursts of up to 16 beats with all byte strobes
+set, never crossing a 4 KB boundary.
+
+10. Registers
+=============
+
+10.1 Access
+-----------
+
+The AXI4-Lite port accepts one write and one read at a time. AW and W are
+accepted independently, in either order or together, and BVALID follows the
+cycle after both have been accepted. A new write is accepted after the B
+handshake. A read is accepted when none is pending, and RVALID follows in the
+next cycle. Reads and writes proceed independently.
+
+A write takes effect at the end of the cycle in which its later half (AW or W)
+is accepted, its acceptance cycle. A read returns the register value at the
+start of the cycle in which its AR is accepted, so a read and a write of the
+same register accepted in the same cycle return the old value.
+
+Byte lanes with WSTRB low are not written. Writes to read-only registers are
+ignored with OKAY. Reads and writes of offsets outside the map return SLVERR,
+with RDATA zero, and change nothing.
+
+10.2 Map
+--------
+
+The registers are listed in the following table. Offsets are in bytes.
+
+====== ============== ====== ============ ======================================
+Offset Name           Access Reset        Content
+====== ============== ====== ============ ======================================
+0x000  ID             RO     0x45544E41   "ETNA"
+0x004  VERSION        RO     0x00010000   major 1, minor 0
+0x008  BUILD          RO     build        7:0 FEATURES, 12:8 ENGINES,
+                                          19:16 DEPTH, 26:24 CLASSES
+0x010  CTRL           RW     0            see 10.3
+0x014  STATUS         RO     0            see 10.3
+0x020  MODEL_BASE     RW     0            image address, 16-byte aligned
+0x024  MODEL_LEN      RW     0            image length in bytes
+0x028  MODEL_LINE     RW     4096         bytes per line
+0x02C  MODEL_STRIDE   RW     4096         bytes between line starts
+0x030  MODEL_CRC      RO     0            CRC-32 computed by the last load
+0x040  ORBIT_LEN      RW     3564         11:0 crossings per orbit
+0x044  BX_STATUS      RO     0            11:0 current BX, 31:16 orbit low
+0x048  ORBIT_COUNT    RO     0            orbit count
+0x050  PRESCALE0      RW     1            15:0 prescale of class 0
+0x054  PRESCALE1      RW     1            class 1
+0x058  PRESCALE2      RW     1            class 2
+0x05C  PRESCALE3      RW     1            class 3
+0x060  RATE_WINDOW    RW     40000000     released words per rate window
+0x064  RATE_SEQ       RO     0            completed rate windows
+0x070  RATE_COUNT0    RO     0            trigger bit 0 in the last window
+0x074  RATE_COUNT1    RO     0            trigger bit 1
+0x078  RATE_COUNT2    RO     0            trigger bit 2
+0x07C  RATE_COUNT3    RO     0            trigger bit 3
+0x080  ERR_SHORT      RC     0            15:0 short events
+0x084  ERR_LONG       RC     0            long events
+0x088  ERR_LATE       RC     0            late events
+0x08C  ERR_MISSING    RC     0            missing events
+0x090  ERR_EXTRA      RC     0            extra events
+0x094  ERR_STRAY      RC     0            stray beats
+0x098  ERR_ORBIT      RC     0            orbit marker errors
+0x09C  ERR_PLAY       RC     0            playback lines missed
+0x0A0  IRQ_STATUS     W1C    0            pending interrupts
+0x0A4  IRQ_ENABLE     RW     0            interrupt enables
+0x100  SPY_BASE       RW     0            first frame store address
+0x104  SPY_STRIDE     RW     0            bytes between line starts
+0x108  SPY_LINES      RW     0            15:0 crossings per frame
+0x10C  SPY_FRAMES     RW     0            5:0 frame stores, 1 to 32
+0x110  SPY_PARK       RW     0            4:0 park store
+0x114  SPY_FRAME      RO     0            number of the last finished frame
+0x118  SPY_SKIPPED    RC     0            frames not opened
+0x11C  SPY_STAT_BASE  RW     0            frame status records
+0x140  PLAY_BASE      RW     0            first frame store address
+0x144  PLAY_STRIDE    RW     0            bytes between line starts
+0x148  PLAY_LINES     RW     0            15:0 crossings per frame
+0x14C  PLAY_FRAMES    RW     0            5:0 frame stores, 1 to 32
+0x150  PLAY_PARK      RW     0            4:0 park store
+0x154  PLAY_FRAME     RO     0            number of the last finished frame
+====== ============== ====== ============ ======================================
+
+RC counters are 16 bits and saturate at 65535. A write of any value clears
+one. An increment in the clearing cycle is counted after the clear, so the
+counter then reads 1. Counters read the value before the increment of the read
+cycle. RATE_WINDOW 0 stops the rate counters. The rate window counts released
+words. When RATE_WINDOW words have been released since the window started,
+RATE_COUNTc takes the number of those words with trigger bit c set, RATE_SEQ
+advances and a new window starts. A write to RATE_WINDOW starts a new window.
+
+10.3 CTRL, STATUS and interrupts
+--------------------------------
+
+The CTRL bits are given in the following table.
+
+===== ========= ====== ==================================================
+Bit   Name      Access Function
+===== ========= ====== ==================================================
+0     RUN       RW     allow trigger bits
+1     LOAD      W      start a load, reads 0
+2     ABORT     W      end a running load, reads 0
+4     SPY_EN    RW     spy capture enable
+5     SPY_SCORE RW     spy scores-only mode
+6     SPY_PARK  RW     spy park mode
+8     PLAY_EN   RW     playback enable
+9     PLAY_PARK RW     playback park mode
+===== ========= ====== ==================================================
+
+The STATUS bits are given in the following table.
+
+===== ========= ========================================================
+Bits  Name      Meaning
+===== ========= ========================================================
+0     MODEL_OK  a committed model is in the tables
+1     BUSY      a load runs
+2     DRAIN     a failed load drains its reads
+7:4   CAUSE     result of the last load (section 9.2)
+8     LOCKED    timebase locked
+9     SPY_BUSY  spy capture active
+10    PLAY_SRC  event input takes playback lines
+11    PLAY_BUSY playback reads active
+===== ========= ========================================================
+
+The interrupt bits of IRQ_STATUS and IRQ_ENABLE are given in the following
+table. A bit is set by its event and cleared by writing 1. When a write of 1
+and a new event meet on a bit in one cycle, the bit stays set. ``irq`` is high
+while any bit set in IRQ_STATUS is enabled in IRQ_ENABLE, from the cycle after
+the event.
+
+==== =========== ======================================================
+Bit  Name        Event
+==== =========== ======================================================
+0    LOAD_DONE   load committed
+1    LOAD_ERR    load ended with an error
+2    INPUT_ERR   input status other than valid, extra event, stray beat
+3    ORBIT_ERR   orbit marker error
+4    SPY_START   spy frame opened
+5    SPY_DONE    spy frame finished and its status written
+6    SPY_ERR     spy frame truncated or skipped, or write error
+7    PLAY_START  playback frame started
+8    PLAY_DONE   playback frame finished
+9    PLAY_ERR    playback line missed or read error
+==== =========== ======================================================
+
+10.4 Meeting points
+-------------------
+
+Where software and hardware meet on one register or resource, the outcome is
+given in the following table.
+
+=============================================== ===============================
+Case                                            Outcome
+=============================================== ===============================
+W1C of an IRQ bit and its event, same cycle     bit stays set
+clear of an RC counter and its increment        counter reads 1
+read of a counter and its increment             read returns the old value
+PRESCALE write and a candidate, same cycle      candidate uses old value and
+                                                count, then counter cleared
+MODEL_* write during a load                     applies to the next load
+LOAD during a load                              ignored
+ABORT with no load running                      ignored
+LOAD and ABORT in one write                     ABORT only
+RUN write                                       applies to crossings whose
+                                                cycle 0 follows the write
+ORBIT_LEN write                                 used from the next phase 0
+read and write of one register, same cycle      read returns the old value
+SPY_*, PLAY_* write during an active frame      applies at the next frame start
+=============================================== ===============================
+
+11. Spy and playback
+====================
+
+This section fixes the rules of the spy and playback units.
+
+11.1 Spy
+--------
+
+A spy line is one crossing. In full mode it is BEATS feature beats followed by
+the trigger word beat, as released. In scores mode it is the word beat alone.
+The line pitch is SPY_STRIDE bytes, and a frame is SPY_LINES lines. Frame store
+f starts at SPY_BASE + f x SPY_LINES x SPY_STRIDE, and the ring has SPY_FRAMES
+stores. Frames are numbered from 0 after the enable. The ring position advances
+by one store per frame; in park mode each frame is written to store SPY_PARK
+while the ring position still advances, so the ring wraps while parked exactly
+as it does unparked.
+
+Frames open only on crossings at or after the lock crossing, and each frame
+starts SPY_LINES crossings after the previous one. A line slot of BEATS+1 beats
+is reserved in the 256-beat spy buffer when the crossing's features pass, and
+the word beat is filled in at release. A burst is issued only for a complete
+line. A line that cannot be reserved truncates its frame: no further line of
+that frame is written, the frame status records the truncation and the true
+line count, and SPY_ERR is raised. The next frame opens on its normal boundary.
+If the first line of a frame cannot be reserved, the frame is not opened: its
+store is kept for the next frame, SPY_SKIPPED counts it and SPY_ERR is raised.
+
+A frame is finished when the write response of its last line has returned.
+Its 16-byte status record is then written to SPY_STAT_BASE + 16 x store with the
+fields in the following table, SPY_FRAME takes its number and SPY_DONE is
+raised. A write error response is recorded in the status of the frame the burst
+belongs to.
+
+======== =============================================================
+Bits     Field
+======== =============================================================
+31:0     frame number
+43:32    BX of the first line
+59:44    orbit count of the first line, low 16 bits
+79:64    lines written
+80       truncated
+81       write error
+82       scores mode
+83       parked
+======== =============================================================
+
+Mode, enable and park changes take effect at the next frame start, and each
+frame's status records the mode it was written in. While playback is the event
+source the spy writes scores mode.
+
+11.2 Playback
+-------------
+
+Playback reads lines of BEATS beats from frame stores laid out as the spy's
+(PLAY_BASE, PLAY_STRIDE, PLAY_LINES, PLAY_FRAMES, PLAY_PARK) into a 32-line
+buffer, reserving buffer space when a read is issued, and hands one line per
+crossing to the event input in place of the stream. Contiguous lines
+(PLAY_STRIDE of 16 x BEATS) are fetched two per 16-beat read. The event input
+switches to playback at a crossing boundary once 24 lines are buffered. Disabling
+playback stops new reads, switches back to the stream at a crossing boundary
+and drains every outstanding read before a new enable is taken. Playback
+covers 400 ns of read latency for contiguous frames and 375 ns for strided
+frames. A line not buffered when its crossing starts, or read with an error
+response, becomes the known invalid event with status playmiss, ERR_PLAY and
+PLAY_ERR. Playback replays features only: a captured invalid crossing replays
+as its all-zero features and is evaluated as a valid event. A full-mode spy
+frame can be played back with PLAY_STRIDE equal to its line pitch.

@@ -1,0 +1,37 @@
+// =============================================================================
+// etn_axi_rd_if.sv : read source to the AXI4 port
+// =============================================================================
+
+interface etn_axi_rd_if;
+  import etn_pkg::*;
+
+  logic                  arvalid;
+  logic                  arready;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [ AXI_LEN_W-1:0] arlen;
+  logic                  rvalid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [           1:0] rresp;
+  logic                  rlast;
+
+  modport mgr(
+      output arvalid,
+      input arready,
+      output araddr,
+      output arlen,
+      input rvalid,
+      input rdata,
+      input rresp,
+      input rlast
+  );
+  modport sub(
+      input arvalid,
+      output arready,
+      input araddr,
+      input arlen,
+      output rvalid,
+      output rdata,
+      output rresp,
+      output rlast
+  );
+endinterface : etn_axi_rd_if

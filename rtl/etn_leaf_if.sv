@@ -1,0 +1,17 @@
+// =============================================================================
+// etn_leaf_if.sv : registered leaves of all engines, one slot a cycle
+// =============================================================================
+
+interface etn_leaf_if #(
+    parameter int ENGINES = etn_pkg::DEF_ENGINES
+);
+  import etn_pkg::*;
+
+  logic                      valid;
+  logic [        SLOT_W-1:0] slot;
+  logic [         TAG_W-1:0] tag;
+  logic [ENGINES*LEAF_W-1:0] leaves;
+
+  modport src(output valid, output slot, output tag, output leaves);
+  modport dst(input valid, input slot, input tag, input leaves);
+endinterface : etn_leaf_if

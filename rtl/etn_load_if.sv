@@ -1,0 +1,17 @@
+// =============================================================================
+// etn_load_if.sv : loader row-write bus to every table
+// =============================================================================
+
+interface etn_load_if;
+  import etn_pkg::*;
+
+  logic                      we;
+  img_section_e              section;
+  logic         [       2:0] index;
+  logic                      group;
+  logic         [ ROW_W-1:0] row;
+  logic         [WORD_W-1:0] data;
+
+  modport src(output we, output section, output index, output group, output row, output data);
+  modport dst(input we, input section, input index, input group, input row, input data);
+endinterface : etn_load_if
