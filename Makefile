@@ -1,0 +1,115 @@
+# =============================================================================
+# Makefile : Etna-BDT build, lint, test and synthesis
+# =============================================================================
+
+SEED     ?= 11
+PYTHON   ?= python3
+BUILD    ?= build
+JOBS     ?= $(shell nproc)
+export TMPDIR ?= /tmp
+
+RTL_F    := rtl/etn_top.f
+SVA_F    := rtl/etn_sva.f
+MACRO_F  := dv/macros/macros.f
+VLT      := rtl/lint/verilator.vlt
+
+# Shipped and tested builds, named F<features>_E<engines>_D<depth>_C<classes>
+DEFAULT_BUILD := F64_E16_D6_C4
+LINT_BUILDS   := F64_E16_D6_C4 F16_E4_D4_C1 F64_E16_D8_C4 F32_E5_D5_C2
+
+params_of = $$(echo $(1) | sed -E 's/F([0-9]+)_E([0-9]+)_D([0-9]+)_C([0-9]+)/-GFEATURES=\1 -GENGINES=\2 -GDEPTH=\3 -GCLASSES=\4/')
+
+ASAP7_LIB    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+MACRO_NAMES  := $(notdir $(basename $(shell cat $(MACRO_F))))
+MACRO_LIBS   := $(foreach m,$(MACRO_NAMES),$(ASAP7_LIB)/$(m).lib)
+ICG_LIB      := $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
+ELAB_BUILDS  := F64_E16_D6_C4 F16_E4_D4_C1
+
+.PHONY: all lint lint-verilator lint-slang elab test cases unit sim ort synth mutants clean
+
+all: lint elab test
+
+# =============================================================================
+# Lint
+# =============================================================================
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(LINT_BUILDS); do \
+	  echo "verilator lint $$b"; \
+	  verilator --lint-only -Wall --top-module etn_top $(VLT) \
+	    $(call params_of,$$b) \
+	    -f $(RTL_F) -f $(SVA_F) -f $(MACRO_F); \
+	done
+
+lint-slang:
+	@set -e; for b in $(LINT_BUILDS); do \
+	  echo "slang $$b"; \
+	  slang --top etn_top -q \
+	    $(call params_of,$$b) \
+	    -f $(RTL_F) -f $(SVA_F) -f $(MACRO_F); \
+	done
+
+# =============================================================================
+# Elaboration checks in Yosys
+# =============================================================================
+# Latches, loops, undriven and multiply driven nets stop the run. The clock
+# gate is the library cell under SYNTHESIS, so no latch is intended anywhere.
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }; \
+	for b in $(ELAB_BUILDS); do \
+	  echo "yosys elab $$b"; \
+	  yosys -q -l $(BUILD)/elab/$$b.log -p " \
+	    read_liberty -lib $(MACRO_LIBS) $(ICG_LIB); \
+	    read_slang -DSYNTHESIS --top etn_top $(call params_of,$$b) -f $(RTL_F); \
+	    hierarchy -check -top etn_top; \
+	    proc; \
+	    opt_clean; \
+	    check -assert; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
+	done
+
+# =============================================================================
+# Tests
+# =============================================================================
+cases:
+	@mkdir -p $(BUILD)/cases
+	bash tools/gen_cases.sh $(BUILD)/cases
+
+unit:
+	bash dv/unit/run_units.sh $(BUILD)/unit $(SEED)
+
+sim:
+	bash dv/tests/build_sim.sh $(BUILD) $(DEFAULT_BUILD)
+
+test: cases
+	$(PYTHON) tools/test_tools.py
+	bash dv/unit/run_units.sh $(BUILD)/unit $(SEED)
+	bash dv/tests/run_tests.sh $(BUILD) $(SEED)
+	$(PYTHON) tools/ort_check.py $(BUILD)/cases/m160d6.json $(BUILD)/cases/bkg.evt $(BUILD)/scores.out
+
+ort:
+	$(PYTHON) tools/ort_check.py $(BUILD)/cases/m160d6.json $(BUILD)/cases/bkg.evt $(BUILD)/scores.out
+
+# =============================================================================
+# Synthesis (OpenROAD flow, ASAP7)
+# =============================================================================
+SYN_WORK ?= $(abspath $(BUILD)/syn)
+
+synth:
+	@mkdir -p $(SYN_WORK)
+	cd $(SYN_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) ETN_ROOT=$(CURDIR) \
+	  ETN_FEATURES=64 ETN_ENGINES=16 ETN_DEPTH=6 ETN_CLASSES=4 \
+	  NUM_CORES=$(JOBS) WORK_HOME=$(SYN_WORK) synth
+	$(PYTHON) syn/report.py --work $(SYN_WORK) --root .
+
+# =============================================================================
+# Mutants
+# =============================================================================
+mutants:
+	bash dv/mutants/run_mutants.sh $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

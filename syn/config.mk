@@ -1,0 +1,42 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration for etn_top on ASAP7
+# =============================================================================
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = etn_top
+export DESIGN_NICKNAME  = etn_top
+
+export ETN_ROOT        ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+export VERILOG_FILES    = $(addprefix $(ETN_ROOT)/,$(shell grep -v '^\s*\#' $(ETN_ROOT)/rtl/etn_top.f | grep -v '^\s*$$'))
+export VERILOG_INCLUDE_DIRS = $(ETN_ROOT)/rtl
+export VERILOG_DEFINES  = -DSYNTHESIS
+export VERILOG_TOP_PARAMS = FEATURES $(ETN_FEATURES) ENGINES $(ETN_ENGINES) DEPTH $(ETN_DEPTH) CLASSES $(ETN_CLASSES)
+export SDC_FILE         = $(ETN_ROOT)/syn/constraint.sdc
+
+# Front end and mapping
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     :=
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 0
+
+# RAM macros
+export ETN_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+                    fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+                    fakeram7_2048x39 fakeram_32x46 fakeram_64x20 fakeram_64x22 \
+                    fakeram_256x64 fakeram_256x128 fakeram_512x8 \
+                    fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(ETN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(ETN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY    ?= 0.45
