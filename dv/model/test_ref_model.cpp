@@ -1,0 +1,1136 @@
+// =============================================================================
+// test_ref_model.cpp : self-test of the Etna-BDT reference model
+// =============================================================================
+
+#include "etn_ref_model.h"
+
+#include <algorithm>
+#include <chrono>
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+using etn::CycleIn;
+using etn::Expected;
+using etn::Params;
+using etn::RefModel;
+
+namespace {
+
+// ---------------------------------------------------------------------------
+// Checks
+// ---------------------------------------------------------------------------
+int passed = 0;
+int failed = 0;
+
+void check(bool ok, const std::string& name) {
+  if (ok) {
+    passed++;
+  } else {
+    failed++;
+    std::printf("FAIL %s\n", name.c_str());
+  }
+}
+
+void check_eq(long long actual, long long expected, const std::string& name) {
+  if (actual == expected) {
+    passed++;
+  } else {
+    failed++;
+    std::printf("FAIL %s: got %lld, expected %lld\n", name.c_str(), actual, expected);
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Model description and image packer
+// ---------------------------------------------------------------------------
+struct Tree {
+  std::vector<int> feature;  // heap order, level l node j at 2^l - 1 + j
+  std::vector<int> cut;
+  std::vector<int> leaf;
+};
+
+struct Model {
+  Params params;
+  std::vector<std::vector<int>> cuts;  // sorted, distinct, at most 127
+  std::vector<Tree> trees;             // tree t = slot * ENGINES + engine
+  std::array<int, 4> base{};
+  std::array<int, 4> threshold{};
+  std::array<int, 10> slot_class{};
+  int trees_field = -1;                // -1 gives 10 x ENGINES
+};
+
+int beats_of(const Params& p) { return p.features / 8; }
+int groups_of(const Params& p) { return (p.engines + 7) / 8; }
+
+Model blank_model(const Params& p) {
+  Model m;
+  m.params = p;
+  m.cuts.assign(p.features, {});
+  Tree padding;
+  padding.feature.assign((1 << p.depth) - 1, 0);
+  padding.cut.assign((1 << p.depth) - 1, 127);
+  padding.leaf.assign(1 << p.depth, 0);
+  m.trees.assign(10 * p.engines, padding);
+  return m;
+}
+
+void put(std::vector<uint8_t>& image, int word, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; bit++) {
+    int index = word * 128 + lsb + bit;
+    if ((value >> bit) & 1) image[index / 8] |= static_cast<uint8_t>(1u << (index % 8));
+  }
+}
+
+uint32_t bitwise_crc(const uint8_t* data, size_t size) {
+  uint32_t crc = 0xFFFFFFFFu;
+  for (size_t i = 0; i < size; i++) {
+    crc ^= data[i];
+    for (int bit = 0; bit < 8; bit++) crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1)));
+  }
+  return ~crc;
+}
+
+void reseal(std::vector<uint8_t>& image) {
+  size_t trailer = image.size() - 16;
+  std::memset(&image[trailer], 0, 16);
+  uint32_t crc = bitwise_crc(image.data(), trailer);
+  for (int i = 0; i < 4; i++) image[trailer + i] = static_cast<uint8_t>(crc >> (8 * i));
+}
+
+std::vector<int> padded_cuts(const std::vector<int>& cuts) {
+  std::vector<int> list = cuts;
+  list.resize(127, 32767);
+  return list;
+}
+
+// search node of step k and prefix p covers bins lo to lo + size - 1
+void place_cuts(std::vector<std::vector<int>>& step_rows, const std::vector<int>& list, int lo, int size, int step,
+                int prefix) {
+  if (step == 7) return;
+  step_rows[step][prefix] = list[lo + size / 2 - 1];
+  place_cuts(step_rows, list, lo, size / 2, step + 1, 2 * prefix);
+  place_cuts(step_rows, list, lo + size / 2, size / 2, step + 1, 2 * prefix + 1);
+}
+
+std::vector<uint8_t> pack(const Model& m) {
+  const Params& p = m.params;
+  int beats = beats_of(p);
+  int groups = groups_of(p);
+  int words = 3 + beats * 127 + groups * 10 * ((1 << p.depth) - 1) + groups * 10 * (1 << p.depth) + 1;
+  std::vector<uint8_t> image(16 * words, 0);
+
+  put(image, 0, 0, 32, 0x414E5445u);
+  put(image, 0, 32, 8, 1);
+  put(image, 0, 40, 8, p.features);
+  put(image, 0, 48, 8, p.engines);
+  put(image, 0, 56, 4, p.depth);
+  put(image, 0, 60, 4, p.classes);
+  put(image, 0, 64, 16, m.trees_field < 0 ? 10 * p.engines : m.trees_field);
+  put(image, 0, 80, 32, image.size());
+
+  for (int c = 0; c < p.classes; c++) {
+    put(image, 1, 18 * c, 18, static_cast<uint32_t>(m.base[c]) & 0x3FFFF);
+    put(image, 2, 18 * c, 18, static_cast<uint32_t>(m.threshold[c]) & 0x3FFFF);
+  }
+  for (int s = 0; s < 10; s++) put(image, 2, 72 + 2 * s, 2, m.slot_class[s]);
+
+  // cuts in search order
+  int row = 3;
+  std::vector<std::vector<std::vector<int>>> per_feature;
+  for (int f = 0; f < p.features; f++) {
+    std::vector<std::vector<int>> step_rows(7);
+    for (int k = 0; k < 7; k++) step_rows[k].assign(1 << k, 0);
+    place_cuts(step_rows, padded_cuts(m.cuts[f]), 0, 128, 0, 0);
+    per_feature.push_back(step_rows);
+  }
+  for (int k = 0; k < 7; k++)
+    for (int b = 0; b < beats; b++)
+      for (int prefix = 0; prefix < (1 << k); prefix++, row++)
+        for (int i = 0; i < 8; i++)
+          put(image, row, 16 * i, 16, static_cast<uint16_t>(per_feature[8 * b + i][k][prefix]));
+
+  // nodes
+  for (int l = 0; l < p.depth; l++)
+    for (int g = 0; g < groups; g++)
+      for (int s = 0; s < 10; s++)
+        for (int j = 0; j < (1 << l); j++, row++)
+          for (int i = 0; i < 8; i++) {
+            int e = 8 * g + i;
+            if (e >= p.engines) continue;
+            const Tree& t = m.trees[s * p.engines + e];
+            int node = (1 << l) - 1 + j;
+            put(image, row, 16 * i, 13, (t.feature[node] << 7) | t.cut[node]);
+          }
+
+  // leaves
+  for (int g = 0; g < groups; g++)
+    for (int s = 0; s < 10; s++)
+      for (int j = 0; j < (1 << p.depth); j++, row++)
+        for (int i = 0; i < 8; i++) {
+          int e = 8 * g + i;
+          if (e >= p.engines) continue;
+          put(image, row, 16 * i, 16, static_cast<uint16_t>(m.trees[s * p.engines + e].leaf[j]));
+        }
+
+  reseal(image);
+  return image;
+}
+
+// ---------------------------------------------------------------------------
+// Direct evaluation from the description
+// ---------------------------------------------------------------------------
+int bin_of(const Model& m, int f, int x) {
+  if (f >= m.params.features) return 0;
+  int count = 0;
+  for (int c : padded_cuts(m.cuts[f]))
+    if (c < x) count++;
+  return count;
+}
+
+std::array<int32_t, 4> reference_scores(const Model& m, const std::vector<int16_t>& x) {
+  const Params& p = m.params;
+  std::array<long long, 4> score{};
+  for (int c = 0; c < 4; c++) score[c] = m.base[c];
+  for (int s = 0; s < 10; s++) {
+    long long sum = 0;
+    for (int e = 0; e < p.engines; e++) {
+      const Tree& t = m.trees[s * p.engines + e];
+      int j = 0;
+      for (int l = 0; l < p.depth; l++) {
+        int node = (1 << l) - 1 + j;
+        bool left = bin_of(m, t.feature[node], x[t.feature[node] < p.features ? t.feature[node] : 0]) <= t.cut[node];
+        j = 2 * j + (left ? 0 : 1);
+      }
+      sum += t.leaf[j];
+    }
+    long long& target = score[m.slot_class[s]];
+    target = std::min(131071LL, std::max(-131072LL, target + sum));
+  }
+  std::array<int32_t, 4> result{};
+  for (int c = 0; c < p.classes; c++) result[c] = static_cast<int32_t>(score[c]);
+  return result;
+}
+
+int reference_class_bits(const Model& m, const std::array<int32_t, 4>& scores) {
+  int bits = 0;
+  for (int c = 0; c < m.params.classes; c++)
+    if (scores[c] >= m.threshold[c]) bits |= 1 << c;
+  return bits;
+}
+
+Model random_model(const Params& p, uint32_t seed) {
+  std::mt19937 rng(seed);
+  Model m = blank_model(p);
+  for (int f = 0; f < p.features; f++) {
+    int count = (f % 5 == 0) ? 127 : static_cast<int>(rng() % 128);
+    std::vector<int> pool;
+    while (static_cast<int>(pool.size()) < count) {
+      int value = static_cast<int>(rng() % 65535) - 32768;  // 32767 stays free for padding
+      if (std::find(pool.begin(), pool.end(), value) == pool.end()) pool.push_back(value);
+    }
+    std::sort(pool.begin(), pool.end());
+    m.cuts[f] = pool;
+  }
+  for (Tree& t : m.trees) {
+    for (size_t n = 0; n < t.feature.size(); n++) {
+      t.feature[n] = static_cast<int>(rng() % 64);
+      t.cut[n] = static_cast<int>(rng() % 128);
+    }
+    for (int& leaf : t.leaf) leaf = static_cast<int>(rng() % 65536) - 32768;
+  }
+  for (int c = 0; c < p.classes; c++) {
+    m.base[c] = static_cast<int>(rng() % 20001) - 10000;
+    m.threshold[c] = static_cast<int>(rng() % 40001) - 20000;
+  }
+  static const int split[4][10] = {{0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+                                   {0, 0, 0, 0, 0, 1, 1, 1, 1, 1},
+                                   {0, 0, 0, 0, 1, 1, 1, 2, 2, 2},
+                                   {0, 0, 0, 1, 1, 1, 2, 2, 3, 3}};
+  for (int s = 0; s < 10; s++) m.slot_class[s] = split[p.classes - 1][s];
+  return m;
+}
+
+std::vector<int16_t> random_event(const Model& m, std::mt19937& rng) {
+  std::vector<int16_t> x(m.params.features);
+  for (int f = 0; f < m.params.features; f++) {
+    int pick = static_cast<int>(rng() % 8);
+    const std::vector<int>& cuts = m.cuts[f];
+    if (pick < 3 && !cuts.empty()) {
+      int c = cuts[rng() % cuts.size()];
+      x[f] = static_cast<int16_t>(std::min(32767, std::max(-32768, c + pick - 1)));
+    } else if (pick == 3) {
+      x[f] = (rng() & 1) ? 32767 : -32768;
+    } else {
+      x[f] = static_cast<int16_t>(rng());
+    }
+  }
+  return x;
+}
+
+// ---------------------------------------------------------------------------
+// Testbench around the model
+// ---------------------------------------------------------------------------
+struct Fields {
+  int score[4];
+  int classes, trigger, bx, orbit, status, play, run, model, orbit_error, seq, reserved;
+};
+
+Fields decode(const Expected& e) {
+  Fields f{};
+  for (int c = 0; c < 4; c++) {
+    int raw = static_cast<int>(e.word.field(18 * c, 18));
+    f.score[c] = (raw & 0x20000) ? raw - 0x40000 : raw;
+  }
+  f.classes = static_cast<int>(e.word.field(72, 4));
+  f.trigger = static_cast<int>(e.word.field(76, 4));
+  f.bx = static_cast<int>(e.word.field(80, 12));
+  f.orbit = static_cast<int>(e.word.field(92, 16));
+  f.status = static_cast<int>(e.word.field(108, 3));
+  f.play = static_cast<int>(e.word.field(111, 1));
+  f.run = static_cast<int>(e.word.field(112, 1));
+  f.model = static_cast<int>(e.word.field(113, 1));
+  f.orbit_error = static_cast<int>(e.word.field(114, 1));
+  f.seq = static_cast<int>(e.word.field(120, 8));
+  f.reserved = static_cast<int>(e.word.field(115, 5));
+  return f;
+}
+
+struct BeatAt {
+  int crossing;  // source of the data
+  int beat;
+  bool sof;
+  bool last;
+};
+
+using Hook = std::function<void(int offset, CycleIn& in)>;
+
+struct Bench {
+  Params params;
+  Model model_spec;
+  RefModel model;
+  CycleIn base;
+  std::map<int, BeatAt> beats;  // by cycle offset from the marker
+  std::vector<Expected> words;
+  uint64_t lock_cycle = 0;
+  int late_pops = 0;
+  int snapshot_offset = -1000;
+  etn::Counters snapshot;
+
+  explicit Bench(const Model& m) : params(m.params), model_spec(m), model(m.params) {
+    base.rst_n = true;
+    base.run = true;
+    base.model_ok = true;
+    std::vector<uint8_t> image = pack(m);
+    check_eq(model.load_image(image, static_cast<uint32_t>(image.size())), 1, "bench image load");
+  }
+
+  static std::vector<int16_t> features_of(const Params& p, int crossing) {
+    std::vector<int16_t> x(p.features);
+    uint32_t state = 0x9E3779B9u * static_cast<uint32_t>(crossing + 1);
+    for (int f = 0; f < p.features; f++) {
+      state = state * 1664525u + 1013904223u;
+      x[f] = static_cast<int16_t>(state >> 16);
+    }
+    return x;
+  }
+
+  // beats at the given phases of a crossing, phases past 9 spill into the next
+  void event(int crossing, const std::vector<int>& phases, bool sof = true, bool last = true) {
+    for (size_t k = 0; k < phases.size(); k++)
+      beats[10 * crossing + phases[k]] =
+          BeatAt{crossing, static_cast<int>(k), sof && k == 0, last && k + 1 == phases.size()};
+  }
+
+  void event_at(int crossing, int first_phase) {
+    std::vector<int> phases;
+    for (int k = 0; k < beats_of(params); k++) phases.push_back(first_phase + k);
+    event(crossing, phases);
+  }
+
+  void step(const CycleIn& in) {
+    model.step(in);
+    while (model.has_expected()) {
+      Expected e = model.pop_expected();
+      if (e.cycle + 1 != model.cycle()) late_pops++;
+      words.push_back(e);
+    }
+  }
+
+  void run(int crossings, const Hook& hook = nullptr, int lead = 6) {
+    CycleIn reset = base;
+    reset.rst_n = false;
+    step(reset);
+    step(reset);
+    lock_cycle = model.cycle() + lead;
+    for (int offset = -lead; offset < 10 * crossings + 100; offset++) {
+      CycleIn in = base;
+      in.orbit = offset == 0;
+      auto found = beats.find(offset);
+      if (found != beats.end()) {
+        const BeatAt& b = found->second;
+        std::vector<int16_t> x = features_of(params, b.crossing);
+        in.tvalid = true;
+        in.tuser = b.sof;
+        in.tlast = b.last;
+        for (int i = 0; i < 8; i++) {
+          uint16_t value = static_cast<uint16_t>(x[(8 * b.beat + i) % params.features]);
+          in.tdata[2 * i] = static_cast<uint8_t>(value);
+          in.tdata[2 * i + 1] = static_cast<uint8_t>(value >> 8);
+        }
+      }
+      if (hook) hook(offset, in);
+      step(in);
+      if (offset == snapshot_offset) snapshot = model.counters();
+    }
+  }
+
+  const Expected* word_of(int seq) const {
+    for (const Expected& e : words)
+      if (e.seq == static_cast<uint64_t>(seq)) return &e;
+    return nullptr;
+  }
+
+  // status, scores and class bits of one crossing against the description
+  void expect_crossing(int crossing, int status, const std::string& name) const {
+    const Expected* e = word_of(crossing);
+    check(e != nullptr, name + " word present");
+    if (!e) return;
+    Fields f = decode(*e);
+    check_eq(f.status, status, name + " status");
+    std::vector<int16_t> x(params.features, 0);
+    if (status == 0) x = features_of(params, crossing);
+    std::array<int32_t, 4> scores = reference_scores(model_spec, x);
+    bool same = true;
+    for (int c = 0; c < 4; c++) same = same && f.score[c] == scores[c];
+    check(same, name + " scores");
+    check_eq(f.classes, reference_class_bits(model_spec, scores), name + " class bits");
+  }
+};
+
+void expect_counters(const etn::Counters& got, const etn::Counters& want, const std::string& name) {
+  check_eq(got.short_events, want.short_events, name + " ERR_SHORT");
+  check_eq(got.long_events, want.long_events, name + " ERR_LONG");
+  check_eq(got.late_events, want.late_events, name + " ERR_LATE");
+  check_eq(got.missing_events, want.missing_events, name + " ERR_MISSING");
+  check_eq(got.extra_events, want.extra_events, name + " ERR_EXTRA");
+  check_eq(got.stray_beats, want.stray_beats, name + " ERR_STRAY");
+  check_eq(got.orbit_errors, want.orbit_errors, name + " ERR_ORBIT");
+}
+
+// ---------------------------------------------------------------------------
+// Image and load causes
+// ---------------------------------------------------------------------------
+void test_crc() {
+  const char* text = "123456789";
+  check_eq(etn::crc32(reinterpret_cast<const uint8_t*>(text), 9), 0xCBF43926u, "crc check value");
+  std::mt19937 rng(7);
+  std::vector<uint8_t> data(4099);
+  for (uint8_t& byte : data) byte = static_cast<uint8_t>(rng());
+  check_eq(etn::crc32(data.data(), data.size()), bitwise_crc(data.data(), data.size()), "crc random buffer");
+}
+
+void test_sizes() {
+  Params p;
+  check_eq(etn::image_words(p), 3560, "default image words");
+  check_eq(static_cast<long long>(pack(blank_model(p)).size()), 56960, "default image bytes");
+  check_eq(etn::t_score(p), 51, "default T_SCORE");
+  Params small{16, 4, 4, 1};
+  check_eq(etn::t_score(small), 47, "T_SCORE 4 engines depth 4");
+  Params odd{24, 9, 8, 3};
+  check_eq(etn::t_score(odd), 53, "T_SCORE 9 engines depth 8");
+  check_eq(etn::image_words(odd), static_cast<long long>(pack(blank_model(odd)).size() / 16), "image words 24/9/8");
+}
+
+void test_load_causes() {
+  Params p;
+  Model m = random_model(p, 11);
+  std::vector<uint8_t> good = pack(m);
+  uint32_t length = static_cast<uint32_t>(good.size());
+  std::mt19937 rng(5);
+  std::vector<int16_t> probe = random_event(m, rng);
+
+  {
+    RefModel model(p);
+    check_eq(model.load_image(good, length), 1, "load ok");
+    check(model.scores(probe) == reference_scores(m, probe), "load ok scores");
+  }
+
+  struct Case {
+    const char* name;
+    int word, lsb, width;
+    uint64_t value;
+    int cause;
+  };
+  const Case cases[] = {
+      {"magic", 0, 0, 32, 0x414E5446u, 5},
+      {"version", 0, 32, 8, 2, 5},
+      {"features", 0, 40, 8, 56, 5},
+      {"engines", 0, 48, 8, 15, 5},
+      {"depth", 0, 56, 4, 7, 5},
+      {"classes", 0, 60, 4, 3, 5},
+      {"trees above 160", 0, 64, 16, 161, 5},
+      {"trees at 160", 0, 64, 16, 160, 1},
+      {"trees 0", 0, 64, 16, 0, 1},
+      {"length field", 0, 80, 32, length + 16, 6},
+      {"length field short", 0, 80, 32, length - 16, 6},
+      {"header and length", 0, 32, 8, 3, 5},
+  };
+  for (const Case& c : cases) {
+    std::vector<uint8_t> image = good;
+    for (int bit = 0; bit < c.width; bit++) {
+      int index = c.lsb + bit;
+      image[16 * c.word + index / 8] &= static_cast<uint8_t>(~(1u << (index % 8)));
+    }
+    put(image, c.word, c.lsb, c.width, c.value);
+    if (std::string(c.name) == "header and length") put(image, 0, 80, 32, 0);
+    reseal(image);
+    RefModel model(p);
+    check_eq(model.load_image(image, length), c.cause, std::string("load cause ") + c.name);
+  }
+
+  // MODEL_LEN against the header and the build
+  {
+    std::vector<uint8_t> image = good;
+    image.resize(good.size() + 16, 0);
+    for (int i = 10; i < 14; i++) image[i] = 0;
+    put(image, 0, 80, 32, length + 16);
+    RefModel model(p);
+    check_eq(model.load_image(image, length + 16), 6, "load cause MODEL_LEN above build");
+    RefModel other(p);
+    check_eq(other.load_image(good, length - 16), 6, "load cause MODEL_LEN below header");
+  }
+
+  // CRC over every byte before the trailer
+  for (size_t offset : {size_t{0} + 20, size_t{100}, good.size() - 17, good.size() - 16, good.size() - 13}) {
+    std::vector<uint8_t> image = good;
+    image[offset] ^= 0x10;
+    RefModel model(p);
+    check_eq(model.load_image(image, length), 4, "load cause crc byte " + std::to_string(offset));
+  }
+  {
+    std::vector<uint8_t> image = good;
+    image[good.size() - 1] ^= 0x80;  // trailer bits above the CRC are not checked
+    RefModel model(p);
+    check_eq(model.load_image(image, length), 1, "trailer upper bits ignored");
+  }
+
+  // load parameters
+  const etn::LoadRegs bad_regs[] = {
+      {0, 0, 4096, 4096},          {0, length + 8, 4096, 4096}, {8, length, 4096, 4096},
+      {0, length, 0, 4096},        {0, length, 4100, 8192},     {0, length, 4096, 4104},
+      {0, length, 8192, 4096},
+  };
+  int index = 0;
+  for (const etn::LoadRegs& regs : bad_regs) {
+    RefModel model(p);
+    check_eq(model.load_image(good, regs), 8, "load cause param " + std::to_string(index++));
+  }
+  {
+    RefModel model(p);
+    etn::LoadRegs strided{0x1000, length, 1024, 2048};
+    check_eq(model.load_image(good, strided), 1, "strided load regs accepted");
+  }
+
+  // a refused image keeps the tables
+  {
+    RefModel model(p);
+    model.load_image(good, length);
+    Model other = random_model(p, 12);
+    std::vector<uint8_t> image = pack(other);
+    image[500] ^= 1;
+    check_eq(model.load_image(image, length), 4, "second image crc");
+    check(model.scores(probe) == reference_scores(m, probe), "refused image keeps tables");
+    check_eq(model.load_image(pack(other), length), 1, "third image ok");
+    check(model.scores(probe) == reference_scores(other, probe), "third image replaces tables");
+  }
+
+  // a truncated buffer cannot be checked
+  {
+    RefModel model(p);
+    std::vector<uint8_t> image(good.begin(), good.end() - 16);
+    bool thrown = false;
+    try {
+      model.load_image(image, length);
+    } catch (const std::invalid_argument&) {
+      thrown = true;
+    }
+    check(thrown, "short buffer throws");
+  }
+}
+
+void test_random_builds() {
+  const Params builds[] = {{64, 16, 6, 4}, {16, 4, 4, 1}, {24, 9, 8, 3}, {64, 8, 5, 2}, {40, 12, 7, 4}};
+  uint32_t seed = 100;
+  for (const Params& p : builds) {
+    Model m = random_model(p, seed++);
+    RefModel model(p);
+    std::string name = "build " + std::to_string(p.features) + "/" + std::to_string(p.engines) + "/" +
+                       std::to_string(p.depth) + "/" + std::to_string(p.classes);
+    check_eq(model.load_image(pack(m), static_cast<uint32_t>(etn::image_words(p) * 16)), 1, name + " load");
+    std::mt19937 rng(seed);
+    int mismatches = 0;
+    for (int n = 0; n < 300; n++) {
+      std::vector<int16_t> x = random_event(m, rng);
+      std::array<int32_t, 4> want = reference_scores(m, x);
+      std::array<int32_t, 4> got = model.scores(x);
+      if (got != want || model.class_bits(got) != reference_class_bits(m, want)) mismatches++;
+    }
+    check_eq(mismatches, 0, name + " random events");
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Trees and sums
+// ---------------------------------------------------------------------------
+void test_tree_rules() {
+  Params p;
+  Model m = blank_model(p);
+  m.cuts[5] = {-100, 0, 250, 1000};
+  Tree& t = m.trees[0];
+  t.feature[0] = 5;
+  t.cut[0] = 2;
+  for (int j = 0; j < 64; j++) t.leaf[j] = j < 32 ? 111 : -222;
+  RefModel model(p);
+  check_eq(model.load_image(pack(m), 56960), 1, "tree rules load");
+
+  auto score_at = [&](int value) {
+    std::vector<int16_t> x(64, 0);
+    x[5] = static_cast<int16_t>(value);
+    return model.scores(x)[0];
+  };
+  check_eq(score_at(250), 111, "feature equal to cut goes left");
+  check_eq(score_at(249), 111, "feature below cut goes left");
+  check_eq(score_at(251), -222, "feature above cut goes right");
+  check_eq(score_at(-32768), 111, "feature at minimum goes left");
+  check_eq(score_at(32767), -222, "feature at maximum goes right");
+
+  // cut 127 pads, bin 127 still goes left
+  Model full = blank_model(p);
+  for (int i = 0; i < 127; i++) full.cuts[9].push_back(-20000 + 100 * i);
+  Tree& u = full.trees[3 * p.engines + 7];
+  u.feature[0] = 9;
+  u.cut[0] = 126;
+  u.feature[2] = 9;  // right child, padding
+  for (int j = 0; j < 64; j++) u.leaf[j] = j < 32 ? 5 : 9;
+  RefModel padded(p);
+  check_eq(padded.load_image(pack(full), 56960), 1, "padding load");
+  std::vector<int16_t> x(64, 0);
+  x[9] = 32767;
+  check_eq(padded.scores(x)[0], 9, "bin 127 goes right of cut 126, then left on padding");
+  x[9] = static_cast<int16_t>(-20000 + 100 * 126);
+  check_eq(padded.scores(x)[0], 5, "last real cut goes left");
+
+  // a feature index at or above FEATURES reads bin 0
+  Params narrow{16, 4, 4, 1};
+  Model n = blank_model(narrow);
+  n.cuts[3] = {-5};
+  Tree& v = n.trees[0];
+  v.feature[0] = 40;
+  v.cut[0] = 0;
+  v.feature[1] = 3;
+  v.cut[1] = 0;
+  for (int j = 0; j < 16; j++) v.leaf[j] = j;
+  RefModel small(narrow);
+  check_eq(small.load_image(pack(n), static_cast<uint32_t>(etn::image_words(narrow) * 16)), 1, "narrow load");
+  std::vector<int16_t> y(16, 32767);
+  check_eq(small.scores(y)[0], 4, "feature index 40 reads bin 0");
+  y[3] = -5;
+  check_eq(small.scores(y)[0], 0, "feature index 40 then bin 0 of feature 3");
+}
+
+void test_saturation() {
+  Params p;
+  auto run = [&](int leaf_value, int base) {
+    Model m = blank_model(p);
+    for (Tree& t : m.trees) t.leaf.assign(64, leaf_value);
+    m.base[0] = base;
+    RefModel model(p);
+    check_eq(model.load_image(pack(m), 56960), 1, "saturation load");
+    return model.scores(std::vector<int16_t>(64, 0))[0];
+  };
+  check_eq(run(32767, 0), 131071, "all leaves +32767 saturate");
+  check_eq(run(-32768, 0), -131072, "all leaves -32768 saturate");
+  check_eq(run(32767, 131071), 131071, "saturated base stays");
+  check_eq(run(-32768, -131072), -131072, "negative saturated base stays");
+
+  // order matters, each slot saturates on its own
+  Model m = blank_model(p);
+  for (int s = 0; s < 6; s++)
+    for (int e = 0; e < p.engines; e++) m.trees[s * p.engines + e].leaf.assign(64, s < 5 ? 32767 : -32768);
+  m.base[0] = -131072;
+  RefModel model(p);
+  check_eq(model.load_image(pack(m), 56960), 1, "slot order load");
+  check_eq(model.scores(std::vector<int16_t>(64, 0))[0], -131072, "saturation in slot order");
+
+  // raw 18-bit fields in the word
+  Model high = blank_model(p);
+  for (int s = 0; s < 10; s++) high.slot_class[s] = s % 4;
+  for (int s = 0; s < 10; s++)
+    for (int e = 0; e < p.engines; e++) high.trees[s * p.engines + e].leaf.assign(64, s % 2 ? 32767 : -32768);
+  Bench b(high);
+  b.run(1);
+  const Expected* saturated = b.word_of(0);
+  check(saturated != nullptr, "saturated word present");
+  if (saturated) {
+    const etn::Word& w = saturated->word;
+    check_eq(static_cast<long long>(w.field(0, 18)), 0x20000, "SCORE0 field at -131072");
+    check_eq(static_cast<long long>(w.field(18, 18)), 0x1FFFF, "SCORE1 field at 131071");
+    check_eq(static_cast<long long>(w.field(36, 18)), 0x20000, "SCORE2 field at -131072");
+    check_eq(static_cast<long long>(w.field(54, 18)), 0x1FFFF, "SCORE3 field at 131071");
+  }
+
+  // classes with no slot keep the base, classes above CLASSES report 0
+  Params two{64, 16, 6, 2};
+  Model c = blank_model(two);
+  c.base = {100, -200, 0, 0};
+  c.threshold = {100, -199, 0, 0};
+  for (int s = 0; s < 10; s++) c.slot_class[s] = s == 9 ? 3 : 0;
+  for (int e = 0; e < two.engines; e++) c.trees[9 * two.engines + e].leaf.assign(64, 1000);
+  RefModel classes(two);
+  check_eq(classes.load_image(pack(c), 56960), 1, "two class load");
+  std::array<int32_t, 4> s = classes.scores(std::vector<int16_t>(64, 0));
+  check(s == std::array<int32_t, 4>{{100, -200, 0, 0}}, "unowned class keeps base, class 3 reports 0");
+  check_eq(classes.class_bits(s), 1, "class bit at equal threshold, clear below");
+}
+
+// ---------------------------------------------------------------------------
+// Timebase, lock and release
+// ---------------------------------------------------------------------------
+void test_lock_and_release() {
+  Params p;
+  Model m = random_model(p, 21);
+  Bench b(m);
+  for (int n = 0; n < 30; n++) b.event_at(n, n % 3);
+  b.beats[-4] = BeatAt{0, 0, false, false};  // before lock, neither framed nor counted
+  b.beats[-3] = BeatAt{0, 0, true, true};
+  b.run(30);
+  check_eq(static_cast<long long>(b.words.size()), 31, "one word per crossing up to the end");
+  check_eq(b.late_pops, 0, "words available exactly in their cycle");
+  check_eq(static_cast<long long>(b.words.front().cycle), static_cast<long long>(b.lock_cycle + 90),
+           "first word 90 cycles after the marker");
+  bool spacing = true;
+  bool fields = true;
+  for (size_t i = 0; i < b.words.size(); i++) {
+    Fields f = decode(b.words[i]);
+    spacing = spacing && b.words[i].cycle == b.lock_cycle + 90 + 10 * i && b.words[i].seq == i;
+    fields = fields && f.seq == static_cast<int>(i & 0xFF) && f.bx == static_cast<int>(i) && f.orbit == 0 &&
+             f.play == 0 && f.run == 1 && f.model == 1 && f.orbit_error == 0 && f.reserved == 0 &&
+             b.words[i].model_defined;
+  }
+  check(spacing, "one word every ten cycles in crossing order");
+  check(fields, "sequence, BX and flags of the lock run");
+  for (int n = 0; n < 30; n++) b.expect_crossing(n, 0, "lock run crossing " + std::to_string(n));
+  etn::Counters want;
+  want.missing_events = 10;
+  expect_counters(b.model.counters(), want, "lock run");
+
+  // reset cancels words in flight and the lock
+  Bench r(m);
+  r.run(10, [&](int offset, CycleIn& in) {
+    if (offset == 55) in.rst_n = false;
+    if (offset == 77) in.orbit = true;
+  });
+  check(!r.words.empty(), "relocked run releases words");
+  if (!r.words.empty()) {
+    check_eq(static_cast<long long>(r.words.front().cycle), static_cast<long long>(r.lock_cycle + 77 + 90),
+             "first word after reset follows the new marker");
+    check_eq(static_cast<long long>(r.words.front().seq), 0, "sequence restarts at the new lock");
+  }
+  etn::Counters after;
+  after.missing_events = 12;
+  expect_counters(r.model.counters(), after, "reset clears counters");
+
+  // a marker during reset does not lock
+  Bench q(m);
+  q.run(1, [&](int offset, CycleIn& in) {
+    if (offset < 3) in.rst_n = false;
+  });
+  check(q.words.empty() && !q.model.locked(), "marker in reset ignored");
+}
+
+// ---------------------------------------------------------------------------
+// Framing
+// ---------------------------------------------------------------------------
+struct FrameCase {
+  std::string name;
+  std::function<void(Bench&)> setup;
+  std::vector<int> status;  // crossings 0 to 2
+  etn::Counters counters;
+};
+
+etn::Counters counts(uint32_t short_events, uint32_t long_events, uint32_t late, uint32_t missing, uint32_t extra,
+                     uint32_t stray) {
+  etn::Counters c;
+  c.short_events = short_events;
+  c.long_events = long_events;
+  c.late_events = late;
+  c.missing_events = missing;
+  c.extra_events = extra;
+  c.stray_beats = stray;
+  return c;
+}
+
+void test_framing() {
+  Params p;
+  Model m = random_model(p, 31);
+
+  // crossings 3 onwards run empty and add missing counts
+  const uint32_t tail = 10;
+  std::vector<FrameCase> cases = {
+      {"ok", [](Bench& b) { b.event_at(0, 0); b.event_at(1, 2); b.event_at(2, 1); }, {0, 0, 0},
+       counts(0, 0, 0, 0, 0, 0)},
+      {"gap", [](Bench& b) { b.event(0, {0, 1, 2, 4, 5, 6, 8, 9}); b.event(1, {0, 3, 4, 5, 6, 7, 8, 9}); b.event_at(2, 0); },
+       {0, 0, 0}, counts(0, 0, 0, 0, 0, 0)},
+      {"short", [](Bench& b) { b.event(0, {0, 1, 2, 3}); b.event_at(1, 0); b.event_at(2, 0); }, {1, 0, 0},
+       counts(1, 0, 0, 0, 0, 0)},
+      {"sof and tlast", [](Bench& b) { b.event(0, {0}); b.event_at(1, 0); b.event_at(2, 0); }, {1, 0, 0},
+       counts(1, 0, 0, 0, 0, 0)},
+      {"sof and tlast too late", [](Bench& b) { b.event(0, {4}); b.event_at(1, 0); b.event_at(2, 0); }, {4, 0, 0},
+       counts(0, 0, 0, 1, 1, 0)},
+      {"long", [](Bench& b) { b.event(0, {0, 1, 2, 3, 4, 5, 6, 7, 8}); b.event_at(1, 0); b.event_at(2, 0); },
+       {2, 0, 0}, counts(0, 1, 0, 0, 0, 0)},
+      {"long without tlast",
+       [](Bench& b) { b.event(0, {0, 1, 2, 3, 4, 5, 6, 7, 8, 9}, true, false); b.event_at(1, 0); b.event_at(2, 0); },
+       {2, 0, 0}, counts(0, 1, 0, 0, 0, 0)},
+      {"late", [](Bench& b) { b.event(0, {2, 3, 4, 6, 7, 8, 9, 10}); b.event_at(1, 1); b.event_at(2, 0); },
+       {3, 0, 0}, counts(0, 0, 1, 0, 0, 0)},
+      {"miss", [](Bench& b) { b.event_at(1, 0); b.event_at(2, 0); }, {4, 0, 0}, counts(0, 0, 0, 1, 0, 0)},
+      {"sof too late", [](Bench& b) { b.event(0, {3, 4, 5, 6, 7, 8, 9, 10}); b.event_at(1, 1); b.event_at(2, 0); },
+       {4, 0, 0}, counts(0, 0, 0, 1, 1, 0)},
+      {"sof while open",
+       [](Bench& b) {
+         b.event(0, {0, 1, 2}, true, false);
+         b.event(0, {3, 4, 5, 6, 7, 8, 9, 10});
+         b.event_at(1, 1);
+         b.event_at(2, 0);
+       },
+       {1, 0, 0}, counts(1, 0, 0, 0, 1, 0)},
+      {"extra",
+       [](Bench& b) {
+         b.event_at(0, 0);
+         b.event(0, {8, 9, 10});
+         b.event_at(1, 1);
+         b.event_at(2, 0);
+       },
+       {0, 0, 0}, counts(0, 0, 0, 0, 1, 0)},
+      {"extra with tlast then stray",
+       [](Bench& b) {
+         b.event_at(0, 0);
+         b.event(0, {8});
+         b.beats[9] = BeatAt{0, 1, false, false};
+         b.event_at(1, 0);
+         b.event_at(2, 0);
+       },
+       {0, 0, 0}, counts(0, 0, 0, 0, 1, 1)},
+      {"stray",
+       [](Bench& b) {
+         b.beats[0] = BeatAt{0, 5, false, false};
+         b.beats[1] = BeatAt{0, 6, false, true};
+         b.event_at(0, 2);
+         b.event_at(1, 0);
+         b.event_at(2, 0);
+       },
+       {0, 0, 0}, counts(0, 0, 0, 0, 0, 2)},
+      {"one-beat event then sof",
+       [](Bench& b) { b.event(0, {0}); b.event(0, {1, 2, 3, 4, 5, 6, 7, 8}); b.event_at(1, 0); b.event_at(2, 0); },
+       {1, 0, 0}, counts(1, 0, 0, 0, 1, 0)},
+      {"event running at lock",
+       [](Bench& b) {
+         b.event(0, {-5, -4, -3, -2, -1, 0, 1, 2});
+         b.event_at(1, 0);
+         b.event_at(2, 0);
+       },
+       {4, 0, 0}, counts(0, 0, 0, 1, 0, 3)},
+      {"sof in drop starts the next event",
+       [](Bench& b) {
+         b.event(0, {0, 1, 2, 3, 4, 5, 6, 7, 8, 9}, true, false);
+         b.event_at(1, 0);
+         b.event_at(2, 0);
+       },
+       {2, 0, 0}, counts(0, 1, 0, 0, 0, 0)},
+      {"short late and missing in a row",
+       [](Bench& b) {
+         b.event(0, {0, 1}, true, true);
+         b.event(1, {2, 3, 4, 5, 6, 7, 8}, true, false);
+       },
+       {1, 3, 4}, counts(1, 0, 1, 1, 0, 0)},
+  };
+
+  for (const FrameCase& c : cases) {
+    Bench b(m);
+    c.setup(b);
+    b.run(3, nullptr, 8);
+    for (int n = 0; n < 3; n++) b.expect_crossing(n, c.status[n], "framing " + c.name + " crossing " + std::to_string(n));
+    etn::Counters want = c.counters;
+    want.missing_events += tail;
+    expect_counters(b.model.counters(), want, "framing " + c.name);
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Later markers and ORBIT_LEN
+// ---------------------------------------------------------------------------
+struct MarkerRow {
+  int bx, orbit, flag;
+};
+
+void run_markers(const std::string& name, uint32_t orbit_len, const std::vector<int>& marker_offsets,
+                 const std::vector<MarkerRow>& rows, uint32_t errors, const Hook& extra = nullptr) {
+  Params p;
+  Bench b(random_model(p, 41));
+  b.base.orbit_len = orbit_len;
+  b.snapshot_offset = 10 * static_cast<int>(rows.size()) - 1;
+  b.run(static_cast<int>(rows.size()), [&](int offset, CycleIn& in) {
+    in.orbit = std::find(marker_offsets.begin(), marker_offsets.end(), offset) != marker_offsets.end();
+    if (extra) extra(offset, in);
+  });
+  bool match = true;
+  for (size_t n = 0; n < rows.size(); n++) {
+    const Expected* e = b.word_of(static_cast<int>(n));
+    if (!e) {
+      match = false;
+      break;
+    }
+    Fields f = decode(*e);
+    if (f.bx != rows[n].bx || f.orbit != rows[n].orbit || f.orbit_error != rows[n].flag) {
+      std::printf("  %s crossing %zu: BX %d orbit %d flag %d\n", name.c_str(), n, f.bx, f.orbit, f.orbit_error);
+      match = false;
+    }
+  }
+  check(match, "markers " + name + " BX, orbit and flag");
+  check_eq(b.snapshot.orbit_errors, errors, "markers " + name + " ERR_ORBIT");
+}
+
+void test_markers() {
+  run_markers("on time", 4, {0, 40, 80}, {{0, 0, 0}, {1, 0, 0}, {2, 0, 0}, {3, 0, 0}, {0, 1, 0}, {1, 1, 0},
+                                          {2, 1, 0}, {3, 1, 0}, {0, 2, 0}, {1, 2, 0}}, 0);
+  run_markers("phase 0 at BX 2", 4, {0, 40, 60, 100},
+              {{0, 0, 0}, {1, 0, 0}, {2, 0, 0}, {3, 0, 0}, {0, 1, 0}, {1, 1, 0}, {0, 2, 1}, {1, 2, 0}, {2, 2, 0},
+               {3, 2, 0}, {0, 3, 0}},
+              1);
+  run_markers("off phase", 4, {0, 40, 53, 80},
+              {{0, 0, 0}, {1, 0, 0}, {2, 0, 0}, {3, 0, 0}, {0, 1, 0}, {1, 1, 1}, {2, 1, 0}, {3, 1, 0}, {0, 2, 0}},
+              1);
+  run_markers("phase 9", 4, {0, 40, 79, 80},
+              {{0, 0, 0}, {1, 0, 0}, {2, 0, 0}, {3, 0, 0}, {0, 1, 0}, {1, 1, 0}, {2, 1, 0}, {3, 1, 1}, {0, 2, 0}},
+              1);
+  run_markers("missing at wrap", 4, {0, 80},
+              {{0, 0, 0}, {1, 0, 0}, {2, 0, 0}, {3, 0, 0}, {0, 1, 1}, {1, 1, 0}, {2, 1, 0}, {3, 1, 0}, {0, 2, 0}},
+              1);
+  run_markers("missing and off phase once", 4, {0, 45, 46, 80},
+              {{0, 0, 0}, {1, 0, 0}, {2, 0, 0}, {3, 0, 0}, {0, 1, 1}, {1, 1, 0}, {2, 1, 0}, {3, 1, 0}, {0, 2, 0}},
+              1);
+  run_markers("orbit length 1", 1, {0, 10, 20, 30, 40}, {{0, 0, 0}, {0, 1, 0}, {0, 2, 0}, {0, 3, 0}, {0, 4, 0}}, 0);
+  run_markers("orbit length 1 unmarked", 1, {0, 20}, {{0, 0, 0}, {0, 1, 1}, {0, 2, 0}, {0, 3, 1}, {0, 4, 1}}, 3);
+  run_markers("orbit length 0", 0, {0, 10, 20, 30}, {{0, 0, 0}, {0, 1, 0}, {0, 2, 0}, {0, 3, 0}}, 0);
+  run_markers("orbit length 2", 2, {0, 20, 40}, {{0, 0, 0}, {1, 0, 0}, {0, 1, 0}, {1, 1, 0}, {0, 2, 0}, {1, 2, 0}},
+              0);
+
+  // ORBIT_LEN taken at phase 0
+  run_markers("orbit length write before phase 0", 4, {0, 30, 60},
+              {{0, 0, 0}, {1, 0, 0}, {2, 0, 0}, {0, 1, 0}, {1, 1, 0}, {2, 1, 0}, {0, 2, 0}}, 0,
+              [](int offset, CycleIn& in) {
+                if (offset >= 30) in.orbit_len = 3;
+              });
+  run_markers("orbit length write after phase 0", 4, {0, 40, 70},
+              {{0, 0, 0}, {1, 0, 0}, {2, 0, 0}, {3, 0, 0}, {0, 1, 0}, {1, 1, 0}, {2, 1, 0}, {0, 2, 0}},
+              0,
+              [](int offset, CycleIn& in) {
+                if (offset >= 31) in.orbit_len = 3;
+              });
+}
+
+// ---------------------------------------------------------------------------
+// Masks and prescale
+// ---------------------------------------------------------------------------
+Model always_candidate(const Params& p) {
+  Model m = random_model(p, 51);
+  m.threshold = {-131072, -131072, -131072, -131072};
+  return m;
+}
+
+void test_model_ok_window() {
+  const Params builds[] = {{64, 16, 6, 4}, {16, 4, 4, 1}};
+  for (const Params& p : builds) {
+    int t = etn::t_score(p);
+    for (int low : {103, 10 * 5 + t, 10 * 5 + t + 1, 70}) {
+      Bench b(always_candidate(p));
+      for (int n = 0; n < 14; n++) b.event_at(n, 0);
+      b.run(14, [&](int offset, CycleIn& in) {
+        if (offset == low) in.model_ok = false;
+      });
+      bool match = true;
+      for (int n = 0; n < 14; n++) {
+        const Expected* e = b.word_of(n);
+        if (!e) {
+          match = false;
+          continue;
+        }
+        Fields f = decode(*e);
+        int start = 10 * n;
+        int want = (low >= start && low <= start + t) ? 0 : 1;
+        if (f.model != want || e->model_defined != (want == 1) || f.trigger != (want ? (1 << p.classes) - 1 : 0))
+          match = false;
+      }
+      check(match, "MODEL_OK low at cycle " + std::to_string(low) + " T_SCORE " + std::to_string(t));
+    }
+  }
+}
+
+void test_run_and_status_mask() {
+  Params p;
+  Bench b(always_candidate(p));
+  for (int n = 0; n < 8; n++)
+    if (n != 6) b.event_at(n, 0);
+  b.run(8, [](int offset, CycleIn& in) {
+    if (offset == 30 || (offset >= 41 && offset <= 49)) in.run = false;
+  });
+  const int want_run[8] = {1, 1, 1, 0, 1, 1, 1, 1};
+  bool match = true;
+  for (int n = 0; n < 8; n++) {
+    const Expected* e = b.word_of(n);
+    if (!e) {
+      match = false;
+      continue;
+    }
+    Fields f = decode(*e);
+    int trigger = (want_run[n] && n != 6) ? 15 : 0;
+    if (f.run != want_run[n] || f.trigger != trigger || f.classes != 15) match = false;
+  }
+  check(match, "RUN sampled in cycle 0, invalid status masks");
+}
+
+std::vector<int> trigger_pattern(uint32_t prescale, const Hook& hook, const std::vector<int>& missing = {}) {
+  Params p{64, 16, 6, 1};
+  Bench b(always_candidate(p));
+  for (int n = 0; n < 12; n++)
+    if (std::find(missing.begin(), missing.end(), n) == missing.end()) b.event_at(n, 0);
+  b.base.prescale[0] = prescale;
+  b.run(12, hook);
+  std::vector<int> fired;
+  for (int n = 0; n < 12; n++) {
+    const Expected* e = b.word_of(n);
+    if (e && decode(*e).trigger & 1) fired.push_back(n);
+  }
+  return fired;
+}
+
+void test_prescale() {
+  check(trigger_pattern(0, nullptr).empty(), "prescale 0 never triggers");
+  check(trigger_pattern(1, nullptr) == std::vector<int>({0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11}), "prescale 1");
+  check(trigger_pattern(3, nullptr) == std::vector<int>({2, 5, 8, 11}), "prescale 3");
+  check(trigger_pattern(3, nullptr, {1, 4}) == std::vector<int>({3, 7, 10}), "prescale 3 skips masked crossings");
+  check(trigger_pattern(0x10003, nullptr) == std::vector<int>({2, 5, 8, 11}), "prescale uses 16 bits");
+
+  int t = etn::t_score(Params{64, 16, 6, 1});
+  auto write_at = [](int cycle) {
+    return [cycle](int offset, CycleIn& in) { in.prescale_write[0] = offset == cycle; };
+  };
+  check(trigger_pattern(3, write_at(10 + t)) == std::vector<int>({4, 7, 10}),
+        "write in the decision cycle uses the old count");
+  check(trigger_pattern(3, write_at(10 + t - 1)) == std::vector<int>({3, 6, 9}), "write before the decision cycle");
+  check(trigger_pattern(3, write_at(-3)) == std::vector<int>({2, 5, 8, 11}), "write before lock");
+
+  // new value from the cycle after the write
+  auto change_at = [](int cycle) {
+    return [cycle](int offset, CycleIn& in) {
+      in.prescale_write[0] = offset == cycle;
+      if (offset > cycle) in.prescale[0] = 2;
+    };
+  };
+  check(trigger_pattern(3, change_at(20 + t)) == std::vector<int>({2, 4, 6, 8, 10}),
+        "value change in the decision cycle");
+  check(trigger_pattern(3, change_at(10 + t)) == std::vector<int>({3, 5, 7, 9, 11}),
+        "value change clears the count");
+
+  // classes count apart
+  Params p;
+  Bench b(always_candidate(p));
+  for (int n = 0; n < 12; n++) b.event_at(n, 0);
+  b.base.prescale = {1, 2, 3, 0};
+  b.run(12);
+  bool match = true;
+  for (int n = 0; n < 12; n++) {
+    const Expected* e = b.word_of(n);
+    int want = 1 | ((n % 2 == 1) ? 2 : 0) | ((n % 3 == 2) ? 4 : 0);
+    if (!e || decode(*e).trigger != want) match = false;
+  }
+  check(match, "prescale per class");
+}
+
+// ---------------------------------------------------------------------------
+// Throughput
+// ---------------------------------------------------------------------------
+void test_throughput() {
+  Params p;
+  Model m = random_model(p, 61);
+  RefModel model(p);
+  check_eq(model.load_image(pack(m), 56960), 1, "throughput load");
+  const int crossings = 20000;
+  std::mt19937 rng(3);
+  std::vector<std::vector<int16_t>> events;
+  for (int n = 0; n < crossings; n++) events.push_back(random_event(m, rng));
+
+  std::vector<Expected> words;
+  auto begin = std::chrono::steady_clock::now();
+  CycleIn in;
+  in.rst_n = true;
+  in.run = true;
+  in.model_ok = true;
+  for (int cycle = 0; cycle < 10 * crossings + 90; cycle++) {
+    in.orbit = cycle == 0;
+    int phase = cycle % 10;
+    int n = cycle / 10;
+    in.tvalid = n < crossings && phase < 8;
+    if (in.tvalid) {
+      in.tuser = phase == 0;
+      in.tlast = phase == 7;
+      for (int i = 0; i < 8; i++) {
+        uint16_t value = static_cast<uint16_t>(events[n][8 * phase + i]);
+        in.tdata[2 * i] = static_cast<uint8_t>(value);
+        in.tdata[2 * i + 1] = static_cast<uint8_t>(value >> 8);
+      }
+    }
+    model.step(in);
+    while (model.has_expected()) words.push_back(model.pop_expected());
+  }
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+  std::printf("throughput: %d crossings, %d cycles in %.3f s\n", crossings, 10 * crossings + 90, seconds);
+
+  check_eq(static_cast<long long>(words.size()), crossings, "throughput word count");
+  int mismatches = 0;
+  for (int n = 0; n < crossings; n += 7) {
+    Fields f = decode(words[n]);
+    std::array<int32_t, 4> want = reference_scores(m, events[n]);
+    for (int c = 0; c < 4; c++)
+      if (f.score[c] != want[c]) mismatches++;
+    if (f.classes != reference_class_bits(m, want) || f.status != 0) mismatches++;
+  }
+  check_eq(mismatches, 0, "throughput words against direct evaluation");
+}
+
+}  // namespace
+
+int main() {
+  test_crc();
+  test_sizes();
+  test_load_causes();
+  test_random_builds();
+  test_tree_rules();
+  test_saturation();
+  test_lock_and_release();
+  test_framing();
+  test_markers();
+  test_model_ok_window();
+  test_run_and_status_mask();
+  test_prescale();
+  test_throughput();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
