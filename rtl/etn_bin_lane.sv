@@ -1,0 +1,83 @@
+// =============================================================================
+// etn_bin_lane.sv : one feature lane of the cut binary search
+// =============================================================================
+
+module etn_bin_lane
+  import etn_pkg::*;
+#(
+    parameter int FEATURES = DEF_FEATURES,
+    parameter int LANE     = 0
+) (
+    input logic clk,
+
+    // cut table rows
+    etn_load_if.dst load,
+
+    // step j read issued this cycle for beat step_beat[j]
+    input logic [CUT_STEPS-1:0]             step_read,
+    input logic [CUT_STEPS-1:0][BEAT_W-1:0] step_beat,
+
+    // feature at step 0, bin at step 6
+    input  logic [FEAT_W-1:0] feature,
+    output logic [ BIN_W-1:0] bin
+);
+
+  localparam int BEATS = beats_of(FEATURES);
+  localparam int BeatW = $clog2(BEATS);
+
+  // Step j compares in the cycle after its read, and the decision goes
+  // straight into the address of step j+1.
+  for (genvar j = 0; j < CUT_STEPS; j++) begin : g_step
+    localparam int Words = BEATS << j;
+    localparam int AddrW = BeatW + j;
+
+    logic [FEAT_W-1:0] value;
+    logic [       j:0] trail;
+    logic [ AddrW-1:0] read_addr;
+    logic [ AddrW-1:0] addr;
+    logic [ CUT_W-1:0] cut;
+    logic              decision;
+    logic              write;
+
+    if (j == 0) begin : g_head
+      assign value     = feature;
+      assign trail     = decision;
+      assign read_addr = step_beat[j][BeatW-1:0];
+    end else begin : g_tail
+      logic [FEAT_W-1:0] value_q;
+      logic [   j-1:0] prefix_q;
+
+      always_ff @(posedge clk) begin
+        value_q  <= g_step[j-1].value;
+        prefix_q <= g_step[j-1].trail;
+      end
+
+      assign value     = value_q;
+      assign trail     = {prefix_q, decision};
+      assign read_addr = {step_beat[j][BeatW-1:0], g_step[j-1].trail};
+    end
+
+    assign decision = $signed(cut) < $signed(value);
+
+    // A row write takes the port, and the read of that cycle is lost
+    assign write    = load.we && (load.section == SEC_CUT) && (load.index == 3'(j));
+    assign addr     = write ? load.row[AddrW-1:0] : read_addr;
+
+    etn_ram_sp #(
+        .WORDS(Words),
+        .WIDTH(CUT_W)
+    ) u_cuts (
+        .clk  (clk),
+        .ce   (write || step_read[j]),
+        .we   (write),
+        .addr (addr),
+        .wdata(load.data[LANE*CUT_W+:CUT_W]),
+        .rdata(cut)
+    );
+  end
+
+  // The last decision is not registered here. The banks register the bins at
+  // the end of the cycle, so this path runs from the step 6 RAM to their flops.
+  assign bin = g_step[CUT_STEPS-1].trail;
+
+endmodule : etn_bin_lane

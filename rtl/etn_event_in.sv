@@ -1,0 +1,381 @@
+// =============================================================================
+// etn_event_in.sv : timebase, stream framer and event buffer
+// =============================================================================
+
+module etn_event_in
+  import etn_pkg::*;
+#(
+    parameter int FEATURES = DEF_FEATURES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // orbit marker
+    input logic orbit,
+
+    // event stream
+    input logic              s_axis_tvalid,
+    input logic [WORD_W-1:0] s_axis_tdata,
+    input logic              s_axis_tuser,
+    input logic              s_axis_tlast,
+
+    etn_csr_if.event_in csr,
+    etn_time_if.src     timebase,
+    etn_feat_if.src     feat,
+    etn_meta_if.src     meta
+);
+
+  localparam int BEATS = beats_of(FEATURES);
+  localparam int BufWords = 2 * BEATS;
+  localparam int BufAddrW = $clog2(BufWords);
+  localparam int CrossingCycles = 10;
+
+  localparam logic [PHASE_W-1:0] LastPhase = PHASE_W'(CrossingCycles - 1);
+  localparam logic [PHASE_W-1:0] LastStart = PHASE_W'(CrossingCycles - BEATS);
+  localparam logic [PHASE_W-1:0] ReadFirst = PHASE_W'(T_FEAT - CrossingCycles - 1);
+  localparam logic [PHASE_W-1:0] ReadLast = PHASE_W'(T_FEAT - CrossingCycles + BEATS - 2);
+  localparam logic [BEAT_W-1:0] FinalBeat = BEAT_W'(BEATS - 1);
+  localparam logic [BANK_W-1:0] FinalBank = BANK_W'(2);
+
+  // ===========================================================================
+  // Timebase
+  // ===========================================================================
+  logic               locked_q;
+  logic [PHASE_W-1:0] phase_q;
+  logic [   BX_W-1:0] bx_q;
+  logic [ORBIT_W-1:0] orbit_q;
+  logic [  TAG_W-1:0] xseq_q;
+  logic [ BANK_W-1:0] bank_q;
+  logic [  AGE_W-1:0] age_q;
+  logic               run_q;
+  logic               orbit_flag_q;
+
+  logic               lock_now;
+  logic               active;
+  logic               first_phase;
+  logic               last_phase;
+  logic               crossing_start;
+  logic [     BX_W:0] bx_inc;
+  logic               wrap_due;
+  logic               new_orbit;
+  logic [   BX_W-1:0] bx_next;
+  logic [ORBIT_W-1:0] orbit_next;
+  logic               orbit_event;
+  logic               orbit_count;
+
+  // The lock cycle is phase 0 of the lock crossing while the state still
+  // reads unlocked, so the framer and run sample treat it as active.
+  assign lock_now       = !locked_q && orbit;
+  assign active         = locked_q || orbit;
+  assign first_phase    = locked_q && (phase_q == '0);
+  assign last_phase     = locked_q && (phase_q == LastPhase);
+  assign crossing_start = lock_now || first_phase;
+
+  // BX and orbit count
+  assign bx_inc         = {1'b0, bx_q} + 1'b1;
+  assign wrap_due       = bx_inc >= {1'b0, csr.orbit_len};
+  assign new_orbit      = wrap_due || orbit;
+  assign bx_next        = new_orbit ? '0 : bx_inc[BX_W-1:0];
+  assign orbit_next     = orbit_q + ORBIT_W'(new_orbit);
+
+  // Marker check, counted once per crossing
+  assign orbit_event    = first_phase ? (orbit != wrap_due) : (locked_q && orbit);
+  assign orbit_count    = orbit_event && (first_phase || !orbit_flag_q);
+
+  // BX and orbit count take the new crossing's value at the end of phase 0,
+  // because a marker in that cycle can still reload them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      locked_q <= 1'b0;
+      phase_q  <= '0;
+      bx_q     <= '0;
+      orbit_q  <= '0;
+      xseq_q   <= '0;
+      bank_q   <= '0;
+      age_q    <= '0;
+    end else if (lock_now) begin
+      locked_q <= 1'b1;
+      phase_q  <= PHASE_W'(1);
+    end else if (locked_q) begin
+      phase_q <= last_phase ? '0 : phase_q + 1'b1;
+
+      if (first_phase) begin
+        bx_q    <= bx_next;
+        orbit_q <= orbit_next;
+      end
+
+      if (last_phase) begin
+        xseq_q <= xseq_q + 1'b1;
+        bank_q <= (bank_q == FinalBank) ? '0 : bank_q + 1'b1;
+        if (age_q != '1) age_q <= age_q + 1'b1;
+      end
+    end
+  end
+
+  // Crossing flags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_q        <= 1'b0;
+      orbit_flag_q <= 1'b0;
+    end else begin
+      if (crossing_start) run_q <= csr.run;
+
+      if (first_phase) orbit_flag_q <= orbit_event;
+      else if (orbit_event) orbit_flag_q <= 1'b1;
+    end
+  end
+
+  assign timebase.locked = locked_q;
+  assign timebase.phase  = phase_q;
+  assign timebase.xseq   = xseq_q;
+  assign timebase.bank   = bank_q;
+  assign timebase.age    = age_q;
+
+  assign csr.locked      = locked_q;
+  assign csr.bx          = first_phase ? bx_next : bx_q;
+  assign csr.orbit       = first_phase ? orbit_next : orbit_q;
+
+  // ===========================================================================
+  // Framer
+  // ===========================================================================
+  typedef enum logic [1:0] {
+    FR_IDLE = 2'd0,
+    FR_OPEN = 2'd1,
+    FR_DROP = 2'd2
+  } frame_state_e;
+
+  // Event source, the point where a playback line would be selected
+  logic              src_valid;
+  logic [WORD_W-1:0] src_data;
+  logic              src_sof;
+  logic              src_last;
+
+  assign src_valid = s_axis_tvalid;
+  assign src_data  = s_axis_tdata;
+  assign src_sof   = s_axis_tuser;
+  assign src_last  = s_axis_tlast;
+
+  frame_state_e              frame_q;
+  frame_state_e              frame_next;
+  logic         [BEAT_W-1:0] count_q;
+  logic         [BEAT_W-1:0] count_next;
+  logic                      taken_q;
+  logic                      taken_next;
+  ev_status_e                status_q;
+  ev_status_e                status_next;
+  ev_status_e                window_status;
+
+  logic                      store;
+  // The top beat bit stays zero when BEATS is 2
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [BEAT_W-1:0] store_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      hit_short;
+  logic                      hit_long;
+  logic                      hit_late;
+  logic                      hit_missing;
+  logic                      hit_extra;
+  logic                      hit_stray;
+
+  always_comb begin
+    frame_next    = frame_q;
+    count_next    = count_q;
+    taken_next    = taken_q;
+    status_next   = status_q;
+    window_status = status_q;
+    store         = 1'b0;
+    store_beat    = count_q;
+    hit_short     = 1'b0;
+    hit_long      = 1'b0;
+    hit_late      = 1'b0;
+    hit_missing   = 1'b0;
+    hit_extra     = 1'b0;
+    hit_stray     = 1'b0;
+
+    if (active && src_valid) begin
+      // SOF closes an open event
+      if (src_sof && frame_next == FR_OPEN) begin
+        hit_short   = 1'b1;
+        status_next = EV_SHORT;
+        frame_next  = FR_IDLE;
+      end
+
+      // Slot claim, extra event or stray beat
+      if (src_sof) begin
+        if (!taken_next && phase_q <= LastStart) begin
+          taken_next  = 1'b1;
+          status_next = EV_LATE;
+          frame_next  = FR_OPEN;
+          count_next  = '0;
+        end else begin
+          hit_extra  = 1'b1;
+          frame_next = FR_DROP;
+        end
+      end else if (frame_next == FR_IDLE) begin
+        hit_stray = 1'b1;
+      end
+
+      // Store and close
+      if (frame_next == FR_OPEN) begin
+        store      = 1'b1;
+        store_beat = count_next;
+        if (src_last) begin
+          frame_next = FR_IDLE;
+          if (count_next == FinalBeat) begin
+            status_next = EV_VALID;
+          end else begin
+            status_next = EV_SHORT;
+            hit_short   = 1'b1;
+          end
+        end else if (count_next == FinalBeat) begin
+          frame_next  = FR_DROP;
+          status_next = EV_LONG;
+          hit_long    = 1'b1;
+        end else begin
+          count_next = count_next + 1'b1;
+        end
+      end else if (frame_next == FR_DROP && src_last) begin
+        frame_next = FR_IDLE;
+      end
+    end
+
+    // End of window
+    if (last_phase) begin
+      if (frame_next == FR_OPEN) begin
+        hit_late   = 1'b1;
+        frame_next = FR_DROP;
+      end
+      if (taken_next) begin
+        window_status = status_next;
+      end else begin
+        window_status = EV_MISSING;
+        hit_missing   = 1'b1;
+      end
+      taken_next = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_q  <= FR_IDLE;
+      count_q  <= '0;
+      taken_q  <= 1'b0;
+      status_q <= EV_MISSING;
+    end else begin
+      frame_q  <= frame_next;
+      count_q  <= count_next;
+      taken_q  <= taken_next;
+      status_q <= status_next;
+    end
+  end
+
+  // Error pulses, one cycle after the beat or marker
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.err_short   <= 1'b0;
+      csr.err_long    <= 1'b0;
+      csr.err_late    <= 1'b0;
+      csr.err_missing <= 1'b0;
+      csr.err_extra   <= 1'b0;
+      csr.err_stray   <= 1'b0;
+      csr.err_orbit   <= 1'b0;
+    end else begin
+      csr.err_short   <= hit_short;
+      csr.err_long    <= hit_long;
+      csr.err_late    <= hit_late;
+      csr.err_missing <= hit_missing;
+      csr.err_extra   <= hit_extra;
+      csr.err_stray   <= hit_stray;
+      csr.err_orbit   <= orbit_count;
+    end
+  end
+
+  // ===========================================================================
+  // Crossing labels
+  // ===========================================================================
+  logic       [ TAG_W-1:0] label_tag_q;
+  logic       [BANK_W-1:0] label_bank_q;
+  xing_meta_t              label_q;
+  logic                    meta_valid_q;
+
+  // Labels of crossing n are taken at its phase 9 and held until phase 9 of
+  // crossing n+1, which covers the meta cycle and every feature beat.
+  always_ff @(posedge clk) begin
+    if (last_phase) begin
+      label_tag_q       <= xseq_q;
+      label_bank_q      <= bank_q;
+      label_q.orbit     <= orbit_q[15:0];
+      label_q.bx        <= bx_q;
+      label_q.status    <= window_status;
+      label_q.run       <= run_q;
+      label_q.orbit_err <= orbit_flag_q || orbit_event;
+      label_q.playback  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) meta_valid_q <= 1'b0;
+    else meta_valid_q <= first_phase;
+  end
+
+  assign meta.valid = meta_valid_q;
+  assign meta.tag   = label_tag_q;
+  assign meta.meta  = label_q;
+
+  // ===========================================================================
+  // Event buffer
+  // ===========================================================================
+  logic                write_odd;
+  logic [BufAddrW-1:0] write_addr;
+  logic                read_en;
+  logic [  BEAT_W-1:0] read_beat;
+  logic [BufAddrW-1:0] read_addr;
+  logic [  WORD_W-1:0] read_data;
+  logic                feat_valid_q;
+  logic [  BEAT_W-1:0] feat_beat_q;
+  logic                feat_last_q;
+
+  // Rows of even crossings come first
+  assign write_odd  = xseq_q[0];
+  assign write_addr = BufAddrW'(store_beat) + (write_odd ? BufAddrW'(BEATS) : '0);
+
+  // Beat k of crossing n is read at phase k+1 of crossing n+1
+  assign read_en    = locked_q && (age_q != '0) && (phase_q >= ReadFirst) && (phase_q <= ReadLast);
+  assign read_beat  = BEAT_W'(phase_q - ReadFirst);
+  assign read_addr  = BufAddrW'(read_beat) + (label_tag_q[0] ? BufAddrW'(BEATS) : '0);
+
+  etn_ram_1r1w #(
+      .WORDS(BufWords),
+      .WIDTH(WORD_W)
+  ) u_buffer (
+      .clk  (clk),
+      .we   (store),
+      .waddr(write_addr),
+      .wdata(src_data),
+      .re   (read_en),
+      .raddr(read_addr),
+      .rdata(read_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      feat_valid_q <= 1'b0;
+      feat_beat_q  <= '0;
+      feat_last_q  <= 1'b0;
+    end else begin
+      feat_valid_q <= read_en;
+      feat_beat_q  <= read_beat;
+      feat_last_q  <= read_en && (read_beat == FinalBeat);
+    end
+  end
+
+  assign feat.valid = feat_valid_q;
+  assign feat.beat  = feat_beat_q;
+  assign feat.last  = feat_last_q;
+  assign feat.tag   = label_tag_q;
+  assign feat.bank  = label_bank_q;
+
+  // An event that did not close valid is evaluated as all zero features
+  assign feat.data  = (label_q.status == EV_VALID) ? read_data : '0;
+
+endmodule : etn_event_in

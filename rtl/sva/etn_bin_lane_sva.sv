@@ -1,0 +1,81 @@
+// =============================================================================
+// etn_bin_lane_sva.sv : cut search pipeline checks
+// =============================================================================
+
+module etn_bin_lane_sva
+  import etn_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [CUT_STEPS-1:0] step_read,
+    input logic [   FEAT_W-1:0] feature,
+    input logic [    BIN_W-1:0] bin,
+    input logic [CUT_STEPS-1:0] decision,
+    input logic [   FEAT_W-1:0] last_value
+);
+
+  localparam int Last = CUT_STEPS - 1;
+
+  // ---------------------------------------------------------------------------
+  // History of inputs and decisions
+  // ---------------------------------------------------------------------------
+  logic [   Last:0][   FEAT_W-1:0] feature_line;
+  logic [   Last:0][CUT_STEPS-1:0] decision_line;
+  logic [BIN_W-1:0]                expected_bin;
+  logic                            last_live_q;
+
+  assign feature_line[0]  = feature;
+  assign decision_line[0] = decision;
+
+  always_ff @(posedge clk) begin
+    feature_line[Last:1]  <= feature_line[Last-1:0];
+    decision_line[Last:1] <= decision_line[Last-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_live_q <= 1'b0;
+    else last_live_q <= step_read[Last];
+  end
+
+  // Bit Last-j of the bin was decided by step j, Last-j cycles ago
+  for (genvar j = 0; j < CUT_STEPS; j++) begin : g_bit
+    assign expected_bin[Last-j] = decision_line[Last-j][j];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  // Step 0 is read every cycle because its row is chosen a cycle early
+  a_head_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) step_read[0]);
+
+  a_value_carried :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    last_live_q |-> last_value == feature_line[Last]);
+
+  a_bin_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) last_live_q |-> bin == expected_bin);
+
+  a_bin_known :
+  assert property (@(posedge clk) disable iff (!rst_n) last_live_q |-> !$isunknown(bin));
+
+endmodule : etn_bin_lane_sva
+
+// The lane has no reset of its own, so the checker takes the binning reset
+bind etn_bin_lane etn_bin_lane_sva u_etn_bin_lane_sva (
+    .clk(clk),
+    .rst_n(etn_binning.rst_n),
+    .step_read(step_read),
+    .feature(feature),
+    .bin(bin),
+    .decision({
+      g_step[6].decision,
+      g_step[5].decision,
+      g_step[4].decision,
+      g_step[3].decision,
+      g_step[2].decision,
+      g_step[1].decision,
+      g_step[0].decision
+    }),
+    .last_value(g_step[6].value)
+);
