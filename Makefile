@@ -11,7 +11,7 @@ export TMPDIR ?= /tmp
 RTL_F    := rtl/etn_top.f
 SVA_F    := rtl/etn_sva.f
 MACRO_F  := dv/macros/macros.f
-VLT      := rtl/lint/verilator.vlt
+VLT      := rtl/lint/waivers.vlt
 
 # Shipped and tested builds, named F<features>_E<engines>_D<depth>_C<classes>
 DEFAULT_BUILD := F64_E16_D6_C4

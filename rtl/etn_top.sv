@@ -91,7 +91,7 @@ module etn_top
   // ---------------------------------------------------------------------------
   etn_time_if timebase ();
   etn_feat_if feat ();
-  etn_meta_if meta ();
+  etn_meta_if xing_meta ();
   etn_bin_if bin_wr ();
   etn_bank_if #(
       .FEATURES(FEATURES),
@@ -99,7 +99,7 @@ module etn_top
   ) bank ();
   etn_leaf_if #(.ENGINES(ENGINES)) leaf ();
   etn_score_if score ();
-  etn_word_if word ();
+  etn_word_if decided ();
   etn_word_if released ();
   etn_load_if load ();
   etn_csr_if csr ();
@@ -123,7 +123,7 @@ module etn_top
       .csr          (csr.event_in),
       .timebase     (timebase.src),
       .feat         (feat.src),
-      .meta         (meta.src)
+      .meta         (xing_meta.src)
   );
 
   // ---------------------------------------------------------------------------
@@ -195,10 +195,10 @@ module etn_top
       .clk  (clk),
       .rst_n(rst_n),
       .score(score.dst),
-      .meta (meta.dst),
+      .meta (xing_meta.dst),
       .load (load.dst),
       .csr  (csr.decision),
-      .word (word.src)
+      .word (decided.src)
   );
 
   etn_latency_seq #(
@@ -208,7 +208,7 @@ module etn_top
       .clk     (clk),
       .rst_n   (rst_n),
       .timebase(timebase.dst),
-      .word_in (word.dst),
+      .word_in (decided.dst),
       .word_out(released.src),
       .csr     (csr.seq)
   );

@@ -28,7 +28,6 @@ module etn_fifo_sva #(
 endmodule : etn_fifo_sva
 
 bind etn_fifo etn_fifo_sva #(
-    .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_etn_fifo_sva (
     .clk  (clk),
