@@ -1,0 +1,373 @@
+// =============================================================================
+// etn_model_loader.sv : model image reader, checker and row writer
+// =============================================================================
+
+module etn_model_loader
+  import etn_pkg::*;
+#(
+    parameter int FEATURES = DEF_FEATURES,
+    parameter int ENGINES  = DEF_ENGINES,
+    parameter int DEPTH    = DEF_DEPTH,
+    parameter int CLASSES  = DEF_CLASSES
+) (
+    input logic             clk,
+    input logic             rst_n,
+          etn_csr_if.loader csr,
+          etn_axi_rd_if.mgr axi,
+          etn_load_if.src   load
+);
+
+  // ---------------------------------------------------------------------------
+  // Build constants
+  // ---------------------------------------------------------------------------
+  localparam int AddrBeatW = AXI_ADDR_W - 4;
+  localparam int Beats = beats_of(FEATURES);
+  localparam int Groups = groups_of(ENGINES);
+  localparam logic [31:0] ImageBytes = 32'(image_words(FEATURES, ENGINES, DEPTH) * AXI_BEAT_B);
+  localparam logic [15:0] MaxTrees = 16'(SLOTS * ENGINES);
+  localparam logic [ROW_W-1:0] CutFirstLast = ROW_W'(Beats - 1);
+  localparam logic [ROW_W-1:0] NodeFirstLast = ROW_W'(SLOTS - 1);
+  localparam logic [ROW_W-1:0] LeafLast = ROW_W'(SLOTS * (1 << DEPTH) - 1);
+  localparam logic [2:0] CutLastStep = 3'(CUT_STEPS - 1);
+  localparam logic [2:0] NodeLastLevel = 3'(DEPTH - 1);
+  localparam logic LastGroup = 1'(Groups - 1);
+  localparam int OutstW = $clog2(AXI_MAX_OUTST + 1);
+
+  // ---------------------------------------------------------------------------
+  // Control state
+  // ---------------------------------------------------------------------------
+  load_state_e                  state;
+  logic                         finish;
+  logic                         finish_ok;
+  load_cause_e                  first_cause;
+  logic                         length_match;
+  logic                         params_ok;
+  logic                         start;
+  logic                         abort_take;
+  logic                         done_ok;
+
+  // beat checks
+  logic                         beat;
+  logic                         live;
+  logic                         at_header;
+  logic                         at_trailer;
+  logic                         header_bad;
+  logic                         length_bad;
+  logic                         crc_bad;
+  logic                         beat_fail;
+  logic                         beat_write;
+  logic                         trailer_good;
+  load_cause_e                  beat_cause;
+
+  // address generator
+  logic         [AddrBeatW-1:0] next_addr;
+  logic         [AddrBeatW-1:0] line_left;
+  logic         [AddrBeatW-1:0] total_left;
+  logic         [AddrBeatW-1:0] line_beats;
+  logic         [AddrBeatW-1:0] line_next;
+  logic         [AddrBeatW-1:0] stride_beats;
+  logic         [          4:0] page_cap;
+  logic         [          4:0] line_cap;
+  logic         [          4:0] total_cap;
+  logic         [          4:0] burst_beats;
+  logic                         line_end;
+  logic                         issue;
+  logic         [   OutstW-1:0] issued;
+  logic         [AddrBeatW-1:0] ar_addr;
+  logic         [          3:0] ar_len;
+  logic                         ar_valid;
+
+  // word position
+  img_section_e                 section;
+  logic         [          2:0] index;
+  logic                         group;
+  logic         [    ROW_W-1:0] row;
+  logic         [    ROW_W-1:0] block_last;
+
+  // CRC
+  logic         [         31:0] crc_value;
+
+  // ---------------------------------------------------------------------------
+  // Start and parameter check
+  // ---------------------------------------------------------------------------
+  assign start = csr.load_req && (state == LS_IDLE);
+
+  assign params_ok = (csr.model_base[3:0] == 4'd0) && (csr.model_len[3:0] == 4'd0) &&
+      (csr.model_line[3:0] == 4'd0) && (csr.model_stride[3:0] == 4'd0) &&
+      (csr.model_len != '0) && (csr.model_line != '0) && (csr.model_stride >= csr.model_line);
+
+  // ---------------------------------------------------------------------------
+  // Beat checks
+  // ---------------------------------------------------------------------------
+  assign beat = axi.rvalid;
+  assign live = (state == LS_READ) && !finish;
+  assign at_header = (section == SEC_HEADER);
+  assign at_trailer = (section == SEC_TRAIL);
+
+  assign header_bad = (axi.rdata[HDR_MAGIC+:32] != IMG_MAGIC) ||
+      (axi.rdata[HDR_VERSION+:8] != IMG_VERSION) ||
+      (axi.rdata[HDR_FEATURES+:8] != 8'(FEATURES)) ||
+      (axi.rdata[HDR_ENGINES+:8] != 8'(ENGINES)) ||
+      (axi.rdata[HDR_DEPTH+:4] != 4'(DEPTH)) ||
+      (axi.rdata[HDR_CLASSES+:4] != 4'(CLASSES)) ||
+      (axi.rdata[HDR_TREES+:16] > MaxTrees);
+
+  assign length_bad = (axi.rdata[HDR_LENGTH+:32] != ImageBytes) || !length_match;
+
+  assign crc_bad = (axi.rdata[31:0] != crc_value);
+
+  always_comb begin
+    if (axi.rresp == AXI_RESP_SLVERR) beat_cause = LC_SLVERR;
+    else if (axi.rresp == AXI_RESP_DECERR) beat_cause = LC_DECERR;
+    else if (at_header && header_bad) beat_cause = LC_HEADER;
+    else if (at_header && length_bad) beat_cause = LC_LENGTH;
+    else if (at_trailer && crc_bad) beat_cause = LC_CRC;
+    else beat_cause = LC_NONE;
+  end
+
+  assign beat_fail    = live && beat && (beat_cause != LC_NONE);
+  assign beat_write   = live && beat && !beat_fail;
+  assign trailer_good = beat_write && at_trailer;
+
+  // A beat checked in the same cycle as an ABORT is taken as the earlier event
+  assign abort_take   = csr.abort_req && live && !beat_fail;
+
+  // An ABORT in the last cycle of a good load still turns it into a failed one
+  assign done_ok      = finish_ok && !csr.abort_req;
+
+  // ---------------------------------------------------------------------------
+  // Load state
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state          <= LS_IDLE;
+      finish         <= 1'b0;
+      finish_ok      <= 1'b0;
+      first_cause    <= LC_NONE;
+      length_match   <= 1'b0;
+      csr.model_ok   <= 1'b0;
+      csr.load_cause <= LC_NONE;
+      csr.model_crc  <= '0;
+    end else begin
+      if (start) begin
+        csr.model_ok <= 1'b0;
+        length_match <= (csr.model_len == ImageBytes);
+        if (params_ok) begin
+          state <= LS_READ;
+        end else begin
+          state       <= LS_DRAIN;
+          first_cause <= LC_PARAM;
+        end
+      end
+
+      if (beat_fail || abort_take) begin
+        state       <= LS_DRAIN;
+        first_cause <= beat_fail ? beat_cause : LC_ABORT;
+      end
+
+      if (trailer_good && !csr.abort_req) begin
+        finish    <= 1'b1;
+        finish_ok <= 1'b1;
+      end
+
+      if ((state == LS_DRAIN) && (issued == '0) && !finish) begin
+        finish    <= 1'b1;
+        finish_ok <= 1'b0;
+      end
+
+      if (finish) begin
+        state          <= LS_IDLE;
+        finish         <= 1'b0;
+        finish_ok      <= 1'b0;
+        csr.model_ok   <= done_ok;
+        csr.load_cause <= done_ok ? LC_OK : (finish_ok ? LC_ABORT : first_cause);
+        csr.model_crc  <= crc_value;
+      end
+    end
+  end
+
+  assign csr.load_busy = (state != LS_IDLE);
+  assign csr.load_drain = (state == LS_DRAIN);
+  assign csr.load_done = finish && done_ok;
+  assign csr.load_err = finish && !done_ok;
+
+  // ---------------------------------------------------------------------------
+  // Burst size
+  // ---------------------------------------------------------------------------
+  assign page_cap = (next_addr[7:4] == 4'hF) ? 5'd16 - 5'(next_addr[3:0]) : 5'd16;
+  assign line_cap = (line_left[AddrBeatW-1:4] != '0) ? 5'd16 : 5'(line_left[3:0]);
+  assign total_cap = (total_left[AddrBeatW-1:4] != '0) ? 5'd16 : 5'(total_left[3:0]);
+
+  always_comb begin
+    burst_beats = page_cap;
+    if (line_cap < burst_beats) burst_beats = line_cap;
+    if (total_cap < burst_beats) burst_beats = total_cap;
+  end
+
+  // A burst can only end the line when the rest of the line fits in it
+  assign line_end = (line_left[AddrBeatW-1:4] == '0 || line_left == AddrBeatW'(16)) &&
+      (burst_beats == line_cap);
+
+  // No new read goes out in the cycle an error is found
+  assign issue = live && (total_left != '0) && (issued != OutstW'(AXI_MAX_OUTST)) &&
+      (!ar_valid || axi.arready) && !beat_fail && !csr.abort_req;
+
+  // ---------------------------------------------------------------------------
+  // Address generator
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_addr    <= '0;
+      line_next    <= '0;
+      line_left    <= '0;
+      total_left   <= '0;
+      line_beats   <= '0;
+      stride_beats <= '0;
+    end else if (start) begin
+      next_addr    <= csr.model_base[AXI_ADDR_W-1:4];
+      line_next    <= csr.model_base[AXI_ADDR_W-1:4] + csr.model_stride[AXI_ADDR_W-1:4];
+      line_left    <= csr.model_line[AXI_ADDR_W-1:4];
+      total_left   <= csr.model_len[AXI_ADDR_W-1:4];
+      line_beats   <= csr.model_line[AXI_ADDR_W-1:4];
+      stride_beats <= csr.model_stride[AXI_ADDR_W-1:4];
+    end else if (issue) begin
+      total_left <= total_left - AddrBeatW'(burst_beats);
+      if (line_end) begin
+        line_left <= line_beats;
+        next_addr <= line_next;
+        line_next <= line_next + stride_beats;
+      end else begin
+        line_left <= line_left - AddrBeatW'(burst_beats);
+        next_addr <= next_addr + AddrBeatW'(burst_beats);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read request and reads in flight
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid <= 1'b0;
+      ar_addr  <= '0;
+      ar_len   <= '0;
+      issued   <= '0;
+    end else begin
+      if (issue) begin
+        ar_valid <= 1'b1;
+        ar_addr  <= next_addr;
+        ar_len   <= 4'(burst_beats - 5'd1);
+      end else if (axi.arready) begin
+        ar_valid <= 1'b0;
+      end
+      issued <= issued + OutstW'(issue) - OutstW'(beat && axi.rlast);
+    end
+  end
+
+  assign axi.arvalid = ar_valid;
+  assign axi.araddr  = {ar_addr, 4'd0};
+  assign axi.arlen   = AXI_LEN_W'(ar_len);
+
+  // ---------------------------------------------------------------------------
+  // Word position
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      section    <= SEC_HEADER;
+      index      <= '0;
+      group      <= 1'b0;
+      row        <= '0;
+      block_last <= '0;
+    end else if (beat_write) begin
+      unique case (section)
+        SEC_HEADER: section <= SEC_CONST0;
+        SEC_CONST0: section <= SEC_CONST1;
+        SEC_CONST1: begin
+          section    <= SEC_CUT;
+          block_last <= CutFirstLast;
+        end
+        SEC_CUT: begin
+          row <= row + 1'b1;
+          if (row == block_last) begin
+            row <= '0;
+            if (index == CutLastStep) begin
+              section    <= SEC_NODE;
+              index      <= '0;
+              block_last <= NodeFirstLast;
+            end else begin
+              index      <= index + 1'b1;
+              block_last <= {block_last[ROW_W-2:0], 1'b1};
+            end
+          end
+        end
+        SEC_NODE: begin
+          row <= row + 1'b1;
+          if (row == block_last) begin
+            row <= '0;
+            if (group != LastGroup) begin
+              group <= 1'b1;
+            end else if (index == NodeLastLevel) begin
+              section    <= SEC_LEAF;
+              index      <= '0;
+              group      <= 1'b0;
+              block_last <= LeafLast;
+            end else begin
+              index      <= index + 1'b1;
+              group      <= 1'b0;
+              block_last <= {block_last[ROW_W-2:0], 1'b1};
+            end
+          end
+        end
+        SEC_LEAF: begin
+          row <= row + 1'b1;
+          if (row == block_last) begin
+            row <= '0;
+            if (group != LastGroup) begin
+              group <= 1'b1;
+            end else begin
+              section <= SEC_TRAIL;
+              group   <= 1'b0;
+            end
+          end
+        end
+        default:    ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CRC over every word before the trailer
+  // ---------------------------------------------------------------------------
+  etn_crc32 u_crc32 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (start),
+      .enable(beat_write && !at_trailer),
+      .data  (axi.rdata),
+      .crc   (crc_value)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Row-write bus
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load.we      <= 1'b0;
+      load.section <= SEC_HEADER;
+      load.index   <= '0;
+      load.group   <= 1'b0;
+      load.row     <= '0;
+    end else begin
+      load.we      <= beat_write;
+      load.section <= section;
+      load.index   <= index;
+      load.group   <= group;
+      load.row     <= row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat) load.data <= axi.rdata;
+  end
+
+endmodule : etn_model_loader

@@ -1,0 +1,266 @@
+// =============================================================================
+// etn_model_loader_sva.sv : model loader protocol and order checks
+// =============================================================================
+
+module etn_model_loader_sva
+  import etn_pkg::*;
+#(
+    parameter int FEATURES = DEF_FEATURES,
+    parameter int ENGINES  = DEF_ENGINES,
+    parameter int DEPTH    = DEF_DEPTH
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic         [AXI_ADDR_W-1:0] model_base,
+    input logic         [          31:0] model_len,
+    input logic         [          31:0] model_line,
+    input logic         [          31:0] model_stride,
+    input logic                          load_req,
+    input logic                          model_ok,
+    input logic                          load_busy,
+    input logic                          load_drain,
+    input load_cause_e                   load_cause,
+    input logic                          load_done,
+    input logic                          load_err,
+    input logic                          arvalid,
+    input logic                          arready,
+    input logic         [AXI_ADDR_W-1:0] araddr,
+    input logic         [ AXI_LEN_W-1:0] arlen,
+    input logic                          rvalid,
+    input logic                          rlast,
+    input logic                          we,
+    input img_section_e                  section,
+    input logic         [           2:0] index,
+    input logic                          group,
+    input logic         [     ROW_W-1:0] row
+);
+
+  localparam int Beats = beats_of(FEATURES);
+  localparam int Groups = groups_of(ENGINES);
+  localparam int Words = image_words(FEATURES, ENGINES, DEPTH);
+
+  // ---------------------------------------------------------------------------
+  // Expected word position
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    img_section_e     section;
+    logic [2:0]       index;
+    logic             group;
+    logic [ROW_W-1:0] row;
+  } position_t;
+
+  // Walks the image layout block by block, independent of the loader counters
+  function automatic position_t position_of(input int word);
+    position_t p;
+    int        first;
+    int        rows;
+    p     = '{section: SEC_TRAIL, index: '0, group: 1'b0, row: '0};
+    first = 3;
+    if (word == 0) p.section = SEC_HEADER;
+    else if (word == 1) p.section = SEC_CONST0;
+    else if (word == 2) p.section = SEC_CONST1;
+    else begin
+      for (int k = 0; k < CUT_STEPS; k++) begin
+        rows = Beats * (1 << k);
+        if (word >= first && word < first + rows) begin
+          p = '{section: SEC_CUT, index: 3'(k), group: 1'b0, row: ROW_W'(word - first)};
+        end
+        first += rows;
+      end
+      for (int l = 0; l < DEPTH; l++) begin
+        for (int g = 0; g < Groups; g++) begin
+          rows = SLOTS * (1 << l);
+          if (word >= first && word < first + rows) begin
+            p = '{section: SEC_NODE, index: 3'(l), group: 1'(g), row: ROW_W'(word - first)};
+          end
+          first += rows;
+        end
+      end
+      for (int g = 0; g < Groups; g++) begin
+        rows = SLOTS * (1 << DEPTH);
+        if (word >= first && word < first + rows) begin
+          p = '{section: SEC_LEAF, index: 3'd0, group: 1'(g), row: ROW_W'(word - first)};
+        end
+        first += rows;
+      end
+    end
+    return p;
+  endfunction
+
+  logic      start;
+  int        writes;
+  position_t expected;
+
+  assign start    = load_req && !load_busy;
+  assign expected = position_of(writes);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) writes <= 0;
+    else if (we) writes <= writes + 1;
+  end
+
+  a_row_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      we |-> {section, index, group, row} == expected);
+
+  a_row_count :
+  assert property (@(posedge clk) disable iff (!rst_n) we |-> writes < Words);
+
+  a_write_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) we |-> load_busy);
+
+  a_no_write_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(load_drain) |-> !we);
+
+  // ---------------------------------------------------------------------------
+  // Status and result
+  // ---------------------------------------------------------------------------
+  a_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> load_busy && !model_ok);
+
+  a_model_ok_at_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(model_ok) |-> $past(load_done));
+
+  a_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_done |=> model_ok && !load_busy && load_cause == LC_OK);
+
+  a_error_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_err |=> !model_ok && !load_busy && load_cause != LC_OK && load_cause != LC_NONE);
+
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_done && load_err));
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) load_done |=> !load_done);
+
+  a_err_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) load_err |=> !load_err);
+
+  a_busy_end :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      load_busy
+  ) |-> $past(
+      load_done || load_err
+  ));
+
+  a_result_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (load_done || load_err) |-> load_busy);
+
+  a_drain_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) load_drain |-> load_busy);
+
+  // ---------------------------------------------------------------------------
+  // Read requests
+  // ---------------------------------------------------------------------------
+  logic                  ar_waiting;
+  logic                  new_request;
+  logic                  ar_done;
+  int                    in_flight;
+  logic [AXI_ADDR_W-1:0] line_start;
+  logic [AXI_ADDR_W-1:0] next_addr;
+  logic [          32:0] line_rest;
+  logic [          32:0] total_rest;
+  logic [          31:0] line_bytes;
+  logic [          31:0] stride_bytes;
+  logic [          32:0] burst_bytes;
+
+  assign new_request = arvalid && !ar_waiting;
+  assign ar_done     = arvalid && arready;
+  assign burst_bytes = (33'(arlen) + 33'd1) * 33'(AXI_BEAT_B);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight  <= 0;
+      ar_waiting <= 1'b0;
+    end else begin
+      in_flight  <= in_flight + int'(ar_done) - int'(rvalid && rlast);
+      ar_waiting <= arvalid && !arready;
+    end
+  end
+
+  // Expected address sequence
+  always_ff @(posedge clk) begin
+    if (start) begin
+      line_start   <= model_base;
+      next_addr    <= model_base;
+      line_rest    <= 33'(model_line);
+      total_rest   <= 33'(model_len);
+      line_bytes   <= model_line;
+      stride_bytes <= model_stride;
+    end else if (ar_done) begin
+      total_rest <= total_rest - burst_bytes;
+      if (burst_bytes == line_rest) begin
+        line_start <= line_start + stride_bytes;
+        next_addr  <= line_start + stride_bytes;
+        line_rest  <= 33'(line_bytes);
+      end else begin
+        next_addr <= next_addr + AXI_ADDR_W'(burst_bytes);
+        line_rest <= line_rest - burst_bytes;
+      end
+    end
+  end
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      araddr
+  ) && $stable(
+      arlen
+  ));
+
+  a_ar_len :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arlen < AXI_LEN_W'(AXI_MAX_BEATS));
+
+  a_ar_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> 9'(araddr[11:4]) + 9'(arlen) < 9'(AXI_PAGE_B / AXI_BEAT_B));
+
+  a_ar_address :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_done |-> araddr == next_addr);
+
+  a_ar_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_done |-> burst_bytes <= line_rest && burst_bytes <= total_rest);
+
+  a_ar_when_reading :
+  assert property (@(posedge clk) disable iff (!rst_n) new_request |-> load_busy && !load_drain);
+
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= AXI_MAX_OUTST);
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !load_busy |-> !arvalid && in_flight == 0);
+
+endmodule : etn_model_loader_sva
+
+bind etn_model_loader etn_model_loader_sva #(
+    .FEATURES(FEATURES),
+    .ENGINES (ENGINES),
+    .DEPTH   (DEPTH)
+) u_etn_model_loader_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .model_base  (csr.model_base),
+    .model_len   (csr.model_len),
+    .model_line  (csr.model_line),
+    .model_stride(csr.model_stride),
+    .load_req    (csr.load_req),
+    .model_ok    (csr.model_ok),
+    .load_busy   (csr.load_busy),
+    .load_drain  (csr.load_drain),
+    .load_cause  (csr.load_cause),
+    .load_done   (csr.load_done),
+    .load_err    (csr.load_err),
+    .arvalid     (axi.arvalid),
+    .arready     (axi.arready),
+    .araddr      (axi.araddr),
+    .arlen       (axi.arlen),
+    .rvalid      (axi.rvalid),
+    .rlast       (axi.rlast),
+    .we          (load.we),
+    .section     (load.section),
+    .index       (load.index),
+    .group       (load.group),
+    .row         (load.row)
+);
