@@ -1,0 +1,203 @@
+// =============================================================================
+// axi_mem.h : AXI4 subordinate memory model
+// =============================================================================
+
+#ifndef AXI_MEM_H
+#define AXI_MEM_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+// ---------------------------------------------------------------------------
+// Pins
+// ---------------------------------------------------------------------------
+struct AxiManagerOut {
+  bool     arvalid = false;
+  uint32_t arid    = 0;
+  uint32_t araddr  = 0;
+  uint32_t arlen   = 0;
+  uint32_t arsize  = 0;
+  uint32_t arburst = 0;
+  uint32_t arcache = 0;
+  uint32_t arprot  = 0;
+  bool     rready  = false;
+
+  bool     awvalid = false;
+  uint32_t awid    = 0;
+  uint32_t awaddr  = 0;
+  uint32_t awlen   = 0;
+  uint32_t awsize  = 0;
+  uint32_t awburst = 0;
+  uint32_t awcache = 0;
+  uint32_t awprot  = 0;
+  bool     wvalid  = false;
+  std::array<uint8_t, 16> wdata{};
+  uint32_t wstrb   = 0;
+  bool     wlast   = false;
+  bool     bready  = false;
+};
+
+struct AxiManagerIn {
+  bool     arready = false;
+  bool     rvalid  = false;
+  uint32_t rid     = 0;
+  std::array<uint8_t, 16> rdata{};
+  uint32_t rresp   = 0;
+  bool     rlast   = false;
+
+  bool     awready = false;
+  bool     wready  = false;
+  bool     bvalid  = false;
+  uint32_t bid     = 0;
+  uint32_t bresp   = 0;
+};
+
+enum : uint32_t { kRespOkay = 0, kRespExokay = 1, kRespSlverr = 2, kRespDecerr = 3 };
+
+// ---------------------------------------------------------------------------
+// Memory model
+// ---------------------------------------------------------------------------
+class AxiMem {
+ public:
+  using Report = std::function<void(uint64_t cycle, const std::string& text)>;
+
+  AxiMem(uint64_t seed, Report report);
+
+  // settings
+  void set_latency(int cycles) { latency_ = cycles; }
+  void set_backpressure(int percent) { backpressure_ = percent; }
+  void inject(uint32_t addr, uint32_t resp) { inject_addr_ = addr; inject_resp_ = resp; inject_on_ = true; }
+  void clear_inject() { inject_on_ = false; }
+
+  // Reads of the loader (ARID 0) are checked against the image lines
+  void set_lines(uint32_t base, uint32_t length, uint32_t line, uint32_t stride);
+  void watch(uint32_t addr) { watch_addr_ = addr; watch_cycle_ = 0; watch_seen_ = false; }
+
+  // contents
+  void write_bytes(uint32_t addr, const uint8_t* data, size_t size);
+  void fill(uint32_t addr, size_t size, uint8_t value);
+  uint8_t byte(uint32_t addr) const;
+  std::vector<uint8_t> read_bytes(uint32_t addr, size_t size) const;
+
+  // per cycle
+  void drive(AxiManagerIn& pins, uint64_t cycle);
+  void sample(const AxiManagerOut& pins, bool rst_n, bool rst_n_before, uint64_t cycle);
+  void reset();
+
+  // statistics since clear_stats()
+  void clear_stats();
+  uint64_t loader_beats() const { return loader_beats_; }
+  uint64_t first_beat_cycle() const { return first_beat_cycle_; }
+  uint64_t loader_requests() const { return loader_requests_; }
+  const std::map<uint32_t, int>& loader_reads() const { return loader_reads_; }
+  const std::vector<uint64_t>& loader_request_starts() const { return loader_request_starts_; }
+  bool watch_seen() const { return watch_seen_; }
+  uint64_t watch_cycle() const { return watch_cycle_; }
+  bool error_sent() const { return error_sent_; }
+  uint64_t error_cycle() const { return error_cycle_; }
+  int outstanding_at_error() const { return outstanding_at_error_; }
+  int max_outstanding() const { return max_outstanding_; }
+  int outstanding() const { return static_cast<int>(reads_.size()); }
+  uint64_t write_bursts() const { return write_bursts_; }
+
+ private:
+  struct Read {
+    uint32_t id;
+    uint32_t addr;
+    uint32_t len;
+    uint32_t sent;
+    uint64_t ready_cycle;
+  };
+  struct Write {
+    uint32_t id;
+    uint32_t addr;
+    uint32_t len;
+  };
+  struct Response {
+    uint32_t id;
+    uint32_t resp;
+    uint64_t ready_cycle;
+  };
+
+  bool chance(int percent);
+  void check_read_request(const AxiManagerOut& pins, uint64_t cycle);
+  void check_write_request(const AxiManagerOut& pins, uint64_t cycle);
+  void retire_writes(uint64_t cycle);
+
+  Report report_;
+  std::mt19937_64 rng_;
+  int latency_ = 8;
+  int backpressure_ = 0;
+
+  std::unordered_map<uint32_t, std::vector<uint8_t>> pages_;
+
+  // read channel
+  bool arready_ = false;
+  std::deque<Read> reads_;
+  bool rvalid_ = false;
+  uint32_t rid_ = 0;
+  uint32_t rresp_ = 0;
+  bool rlast_ = false;
+  uint32_t raddr_ = 0;
+  std::array<uint8_t, 16> rdata_{};
+  bool ar_pending_ = false;
+  uint64_t ar_start_ = 0;
+  AxiManagerOut ar_held_;
+
+  // write channel
+  bool awready_ = false;
+  bool wready_ = false;
+  std::deque<Write> writes_;
+  struct Beat {
+    std::array<uint8_t, 16> data;
+    uint32_t strb;
+    bool last;
+  };
+  std::deque<Beat> write_data_;
+  uint32_t write_beat_ = 0;
+  std::deque<Response> responses_;
+  bool bvalid_ = false;
+  uint32_t bid_ = 0;
+  uint32_t bresp_ = 0;
+  bool aw_pending_ = false;
+  AxiManagerOut aw_held_;
+  bool w_pending_ = false;
+  AxiManagerOut w_held_;
+
+  // error injection
+  bool inject_on_ = false;
+  uint32_t inject_addr_ = 0;
+  uint32_t inject_resp_ = kRespOkay;
+
+  // loader image lines
+  bool lines_on_ = false;
+  uint32_t line_base_ = 0;
+  uint32_t line_length_ = 0;
+  uint32_t line_bytes_ = 0;
+  uint32_t line_stride_ = 0;
+
+  // statistics
+  uint32_t watch_addr_ = 0xFFFFFFFFu;
+  uint64_t watch_cycle_ = 0;
+  bool watch_seen_ = false;
+  uint64_t loader_beats_ = 0;
+  uint64_t first_beat_cycle_ = 0;
+  uint64_t loader_requests_ = 0;
+  std::map<uint32_t, int> loader_reads_;
+  std::vector<uint64_t> loader_request_starts_;
+  bool error_sent_ = false;
+  uint64_t error_cycle_ = 0;
+  int outstanding_at_error_ = 0;
+  int max_outstanding_ = 0;
+  uint64_t write_bursts_ = 0;
+  bool out_of_reset_ = false;
+};
+
+#endif  // AXI_MEM_H

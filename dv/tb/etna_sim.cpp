@@ -1,0 +1,1502 @@
+// =============================================================================
+// etna_sim.cpp : Etna-BDT top-level testbench
+// =============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <functional>
+#include <map>
+#include <memory>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "Vetn_top.h"
+#include "verilated.h"
+
+#include "axi_mem.h"
+#include "axil_master.h"
+#include "checker.h"
+#include "etn_ref_model.h"
+#include "etn_regs.h"
+#include "model_image.h"
+#include "stream_driver.h"
+
+#ifndef ETN_FEATURES
+#define ETN_FEATURES 64
+#endif
+#ifndef ETN_ENGINES
+#define ETN_ENGINES 16
+#endif
+#ifndef ETN_DEPTH
+#define ETN_DEPTH 6
+#endif
+#ifndef ETN_CLASSES
+#define ETN_CLASSES 4
+#endif
+
+namespace {
+
+// =============================================================================
+// Constants
+// =============================================================================
+constexpr uint32_t kImageBase     = 0x20000000u;
+constexpr uint32_t kSecondBase    = 0x30000000u;
+constexpr uint32_t kStrideBase    = 0x40000F00u;
+constexpr uint8_t  kPoison        = 0xA5;
+constexpr int      kResetCycles   = 8;
+constexpr uint64_t kLoadLimit     = 400000;
+constexpr uint64_t kAccessLimit   = 2000;
+constexpr int      kTailCrossings = 14;
+constexpr int      kPhases        = 10;
+constexpr int      kCounters      = 8;
+constexpr uint32_t kCounterMax    = 65535;
+constexpr int      kCommitWithin  = 4;
+constexpr uint32_t kOrbitTest     = 100;
+
+struct RunAbort : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+// =============================================================================
+// Register map
+// =============================================================================
+enum class Kind { Const, Rw, Status, Crc, Bx, OrbitCount, Counter, IrqStatus, Zero };
+
+struct RegInfo {
+  uint32_t offset;
+  const char* name;
+  Kind kind;
+  uint32_t reset;
+  uint32_t mask;  // writable bits of RW registers
+  int index;      // counter number
+};
+
+const uint32_t kBuildValue = ETN_FEATURES | (ETN_ENGINES << 8) | (ETN_DEPTH << 16) | (ETN_CLASSES << 24);
+const uint32_t kCtrlRw = ETN_CTRL_RUN | ETN_CTRL_SPY_EN | ETN_CTRL_SPY_SCORE | ETN_CTRL_SPY_PARK | ETN_CTRL_PLAY_EN |
+                         ETN_CTRL_PLAY_PARK;
+
+const RegInfo kRegs[] = {
+    {ETN_ID,            "ID",            Kind::Const,      ETN_ID_VALUE,          0,           0},
+    {ETN_VERSION,       "VERSION",       Kind::Const,      ETN_VERSION_VALUE,     0,           0},
+    {ETN_BUILD,         "BUILD",         Kind::Const,      kBuildValue,           0,           0},
+    {ETN_CTRL,          "CTRL",          Kind::Rw,         0,                     kCtrlRw,     0},
+    {ETN_STATUS,        "STATUS",        Kind::Status,     0,                     0,           0},
+    {ETN_MODEL_BASE,    "MODEL_BASE",    Kind::Rw,         0,                     0xFFFFFFFFu, 0},
+    {ETN_MODEL_LEN,     "MODEL_LEN",     Kind::Rw,         0,                     0xFFFFFFFFu, 0},
+    {ETN_MODEL_LINE,    "MODEL_LINE",    Kind::Rw,         ETN_RST_MODEL_LINE,    0xFFFFFFFFu, 0},
+    {ETN_MODEL_STRIDE,  "MODEL_STRIDE",  Kind::Rw,         ETN_RST_MODEL_STRIDE,  0xFFFFFFFFu, 0},
+    {ETN_MODEL_CRC,     "MODEL_CRC",     Kind::Crc,        0,                     0,           0},
+    {ETN_ORBIT_LEN,     "ORBIT_LEN",     Kind::Rw,         ETN_RST_ORBIT_LEN,     0xFFFu,      0},
+    {ETN_BX_STATUS,     "BX_STATUS",     Kind::Bx,         0,                     0,           0},
+    {ETN_ORBIT_COUNT,   "ORBIT_COUNT",   Kind::OrbitCount, 0,                     0,           0},
+    {ETN_PRESCALE(0),   "PRESCALE0",     Kind::Rw,         ETN_RST_PRESCALE,      0xFFFFu,     0},
+    {ETN_PRESCALE(1),   "PRESCALE1",     Kind::Rw,         ETN_RST_PRESCALE,      0xFFFFu,     1},
+    {ETN_PRESCALE(2),   "PRESCALE2",     Kind::Rw,         ETN_RST_PRESCALE,      0xFFFFu,     2},
+    {ETN_PRESCALE(3),   "PRESCALE3",     Kind::Rw,         ETN_RST_PRESCALE,      0xFFFFu,     3},
+    {ETN_RATE_WINDOW,   "RATE_WINDOW",   Kind::Rw,         ETN_RST_RATE_WINDOW,   0xFFFFFFFFu, 0},
+    {ETN_RATE_SEQ,      "RATE_SEQ",      Kind::Zero,       0,                     0,           0},
+    {ETN_RATE_COUNT(0), "RATE_COUNT0",   Kind::Zero,       0,                     0,           0},
+    {ETN_RATE_COUNT(1), "RATE_COUNT1",   Kind::Zero,       0,                     0,           0},
+    {ETN_RATE_COUNT(2), "RATE_COUNT2",   Kind::Zero,       0,                     0,           0},
+    {ETN_RATE_COUNT(3), "RATE_COUNT3",   Kind::Zero,       0,                     0,           0},
+    {ETN_ERR_SHORT,     "ERR_SHORT",     Kind::Counter,    0,                     0,           0},
+    {ETN_ERR_LONG,      "ERR_LONG",      Kind::Counter,    0,                     0,           1},
+    {ETN_ERR_LATE,      "ERR_LATE",      Kind::Counter,    0,                     0,           2},
+    {ETN_ERR_MISSING,   "ERR_MISSING",   Kind::Counter,    0,                     0,           3},
+    {ETN_ERR_EXTRA,     "ERR_EXTRA",     Kind::Counter,    0,                     0,           4},
+    {ETN_ERR_STRAY,     "ERR_STRAY",     Kind::Counter,    0,                     0,           5},
+    {ETN_ERR_ORBIT,     "ERR_ORBIT",     Kind::Counter,    0,                     0,           6},
+    {ETN_ERR_PLAY,      "ERR_PLAY",      Kind::Counter,    0,                     0,           7},
+    {ETN_IRQ_STATUS,    "IRQ_STATUS",    Kind::IrqStatus,  0,                     0,           0},
+    {ETN_IRQ_ENABLE,    "IRQ_ENABLE",    Kind::Rw,         0,                     0x3FFu,      0},
+    {ETN_SPY_BASE,      "SPY_BASE",      Kind::Rw,         0,                     0xFFFFFFFFu, 0},
+    {ETN_SPY_STRIDE,    "SPY_STRIDE",    Kind::Rw,         0,                     0xFFFFFFFFu, 0},
+    {ETN_SPY_LINES,     "SPY_LINES",     Kind::Rw,         0,                     0xFFFFu,     0},
+    {ETN_SPY_FRAMES,    "SPY_FRAMES",    Kind::Rw,         0,                     0x3Fu,       0},
+    {ETN_SPY_PARK,      "SPY_PARK",      Kind::Rw,         0,                     0x1Fu,       0},
+    {ETN_SPY_FRAME,     "SPY_FRAME",     Kind::Zero,       0,                     0,           0},
+    {ETN_SPY_SKIPPED,   "SPY_SKIPPED",   Kind::Zero,       0,                     0,           0},
+    {ETN_SPY_STAT_BASE, "SPY_STAT_BASE", Kind::Rw,         0,                     0xFFFFFFFFu, 0},
+    {ETN_PLAY_BASE,     "PLAY_BASE",     Kind::Rw,         0,                     0xFFFFFFFFu, 0},
+    {ETN_PLAY_STRIDE,   "PLAY_STRIDE",   Kind::Rw,         0,                     0xFFFFFFFFu, 0},
+    {ETN_PLAY_LINES,    "PLAY_LINES",    Kind::Rw,         0,                     0xFFFFu,     0},
+    {ETN_PLAY_FRAMES,   "PLAY_FRAMES",   Kind::Rw,         0,                     0x3Fu,       0},
+    {ETN_PLAY_PARK,     "PLAY_PARK",     Kind::Rw,         0,                     0x1Fu,       0},
+    {ETN_PLAY_FRAME,    "PLAY_FRAME",    Kind::Zero,       0,                     0,           0},
+};
+
+const uint32_t kUnmapped[] = {0x00C, 0x018, 0x01C, 0x034, 0x03C, 0x04C, 0x068, 0x06C,
+                              0x0A8, 0x0FC, 0x120, 0x13C, 0x158, 0x200, 0x800, 0xFFC};
+
+const RegInfo* find_reg(uint32_t offset) {
+  for (const RegInfo& info : kRegs)
+    if (info.offset == offset) return &info;
+  return nullptr;
+}
+
+uint32_t lane_mask(uint32_t strb) {
+  uint32_t mask = 0;
+  for (int i = 0; i < 4; ++i)
+    if (strb & (1u << i)) mask |= 0xFFu << (8 * i);
+  return mask;
+}
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+uint32_t counter_total(const etn::Counters& counters, int index) {
+  switch (index) {
+    case 0: return counters.short_events;
+    case 1: return counters.long_events;
+    case 2: return counters.late_events;
+    case 3: return counters.missing_events;
+    case 4: return counters.extra_events;
+    case 5: return counters.stray_beats;
+    case 6: return counters.orbit_errors;
+    default: return 0;
+  }
+}
+
+void put_wide(VlWide<4>& wide, const std::array<uint8_t, 16>& bytes) {
+  for (int w = 0; w < 4; ++w) {
+    uint32_t value = 0;
+    for (int b = 0; b < 4; ++b) value |= static_cast<uint32_t>(bytes[static_cast<size_t>(4 * w + b)]) << (8 * b);
+    wide[w] = value;
+  }
+}
+
+std::array<uint8_t, 16> get_wide(const VlWide<4>& wide) {
+  std::array<uint8_t, 16> bytes{};
+  for (int j = 0; j < 16; ++j) bytes[static_cast<size_t>(j)] = static_cast<uint8_t>(wide[j / 4] >> (8 * (j % 4)));
+  return bytes;
+}
+
+// =============================================================================
+// Options
+// =============================================================================
+struct Options {
+  std::string model;
+  std::string alt_model;
+  std::string events;
+  std::string scores;
+  std::string test = "basic";
+  uint64_t crossings = 20000;
+  uint64_t seed = 1;
+  int mem_latency = 8;
+  int mem_backpressure = 0;
+  bool check = false;
+  bool trace = false;
+  uint64_t max_failures = 20;
+  uint64_t max_cycles = 0;
+};
+
+void usage() {
+  std::fprintf(stderr,
+               "usage: etna_sim --model FILE|gen:KIND --events FILE|gen:KIND [--alt-model FILE] [--crossings N] [--check]\n"
+               "                [--seed N] [--scores FILE] [--mem-latency CYCLES] [--mem-backpressure PERCENT]\n"
+               "                [--test NAME] [--max-failures N] [--max-cycles N] [--trace] [+verilator+...]\n");
+}
+
+bool parse_options(int argc, char** argv, Options& options) {
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (!arg.empty() && arg[0] == '+') continue;
+    auto value = [&](const char* name) -> std::string {
+      if (i + 1 >= argc) throw std::invalid_argument(std::string(name) + " needs a value");
+      return argv[++i];
+    };
+    auto number = [&](const char* name) -> uint64_t {
+      std::string text = value(name);
+      char* end = nullptr;
+      unsigned long long parsed = std::strtoull(text.c_str(), &end, 0);
+      if (text.empty() || *end) throw std::invalid_argument(std::string(name) + ": '" + text + "' is not a number");
+      return parsed;
+    };
+    if (arg == "--model") options.model = value("--model");
+    else if (arg == "--alt-model") options.alt_model = value("--alt-model");
+    else if (arg == "--events") options.events = value("--events");
+    else if (arg == "--scores") options.scores = value("--scores");
+    else if (arg == "--test") options.test = value("--test");
+    else if (arg == "--crossings") options.crossings = number("--crossings");
+    else if (arg == "--seed") options.seed = number("--seed");
+    else if (arg == "--mem-latency") options.mem_latency = static_cast<int>(number("--mem-latency"));
+    else if (arg == "--mem-backpressure") options.mem_backpressure = static_cast<int>(number("--mem-backpressure"));
+    else if (arg == "--max-failures") options.max_failures = number("--max-failures");
+    else if (arg == "--max-cycles") options.max_cycles = number("--max-cycles");
+    else if (arg == "--check") options.check = true;
+    else if (arg == "--trace") options.trace = true;
+    else if (arg == "--help" || arg == "-h") return false;
+    else throw std::invalid_argument("unknown option " + arg);
+  }
+  if (options.model.empty() || options.events.empty()) throw std::invalid_argument("--model and --events are required");
+  if (options.mem_backpressure < 0 || options.mem_backpressure > 95)
+    throw std::invalid_argument("--mem-backpressure must be 0 to 95");
+  if (options.crossings == 0) throw std::invalid_argument("--crossings must be at least 1");
+  return true;
+}
+
+// =============================================================================
+// Testbench
+// =============================================================================
+struct LoadSpec {
+  std::vector<uint8_t> image;
+  uint32_t base = kImageBase;
+  uint32_t length = 0;  // MODEL_LEN, 0 for the image size
+  uint32_t line = ETN_RST_MODEL_LINE;
+  uint32_t stride = ETN_RST_MODEL_STRIDE;
+  uint32_t inject_offset = 0;
+  uint32_t inject_resp = kRespOkay;
+  bool need_outstanding = false;  // reads must be outstanding at the injected beat
+  int forced_cause = -1;          // cause the scenario causes, such as ABORT
+  std::string label = "load";
+};
+
+class Bench {
+ public:
+  explicit Bench(const Options& options, int argc, char** argv);
+  ~Bench();
+  int run();
+
+ private:
+  // cycle
+  void tick();
+  void fail(uint64_t cycle, const std::string& text);
+  void fail(const std::string& text) { fail(cycle_, text); }
+  void idle(uint64_t cycles);
+  void wait_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
+  void reset(int cycles, const std::function<void()>& before_release = nullptr);
+  void reset_mirror();
+
+  // registers
+  uint32_t read(uint32_t addr);
+  AxilWrite write(uint32_t addr, uint32_t data, uint32_t strb = 0xF, int aw_delay = 0, int w_delay = 0);
+  void expect_read(AxilRead& read, uint64_t cycle);
+  void check_read(AxilRead& read, uint64_t cycle);
+  void accept_write(AxilWrite& write, uint64_t cycle);
+  void apply_write(const AxilWrite& write, uint64_t cycle);
+  void check_ids();
+  void check_all_registers();
+  void set_run(bool run);
+
+  // model loads
+  std::vector<uint8_t> gathered(const LoadSpec& spec) const;
+  void begin_load(const LoadSpec& spec);
+  void finish_load();
+  void load(const LoadSpec& spec) {
+    begin_load(spec);
+    finish_load();
+  }
+  void on_irq_rise();
+
+  // traffic
+  void start_stream(int prelock = 0);
+  int64_t crossing() const { return stream_.crossing(cycle_); }
+  void run_to(int64_t crossing);
+  void finish();
+  void clear_counters();
+
+  // inputs
+  void prepare_inputs();
+  std::vector<uint8_t> make_image(const std::string& source, uint64_t seed);
+  LoadSpec good_load() const;
+
+  // scenarios
+  void test_basic();
+  void test_regs();
+  void test_prescale();
+  void test_orbit();
+  void test_load_in_run();
+  void test_bad_load();
+  void test_abort();
+  void test_load_twice();
+  void test_stride();
+  void test_reset_mid();
+  void write_scores();
+
+  Options options_;
+  etn::Params params_;
+  BuildShape shape_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vetn_top> top_;
+  etn::RefModel model_;
+  AxiMem mem_;
+  AxilMaster axil_;
+  EventFile events_;
+  StreamDriver stream_;
+  Checker checker_;
+  std::mt19937_64 rng_;
+
+  std::vector<uint8_t> image_;
+  std::vector<uint8_t> second_image_;
+
+  uint64_t cycle_ = 0;
+  uint64_t max_cycles_ = 0;
+  uint64_t failures_ = 0;
+  bool rst_n_ = false;
+  bool rst_n_before_ = false;
+  bool irq_before_ = false;
+  bool irq_ = false;
+  bool stop_at_limit_ = true;
+
+  // register mirror
+  std::map<uint32_t, uint32_t> rw_;
+  bool model_ok_ = false;
+  std::vector<AxilWrite> accepted_;
+  std::array<bool, 4> prescale_write_{};
+  etn::Counters counters_now_;
+  std::array<uint32_t, kCounters> counter_base_{};
+  bool counter_free_ = false;
+
+  // load tracking
+  bool load_running_ = false;
+  bool expect_commit_ = false;
+  int expected_cause_ = ETN_CAUSE_NONE;
+  bool cause_known_ = true;
+  int cause_ = ETN_CAUSE_NONE;
+  bool crc_known_ = true;
+  uint32_t crc_ = 0;
+  uint64_t load_cycle_ = 0;
+  bool committed_ = false;
+  LoadSpec pending_;
+  std::vector<uint8_t> pending_bytes_;
+  uint64_t abort_cycle_ = 0;
+  bool aborted_ = false;
+
+  // hooks
+  std::function<void(const AxilWrite&, uint64_t)> after_accept_;
+};
+
+Bench::Bench(const Options& options, int argc, char** argv)
+    : options_(options),
+      params_{ETN_FEATURES, ETN_ENGINES, ETN_DEPTH, ETN_CLASSES},
+      shape_{ETN_FEATURES, ETN_ENGINES, ETN_DEPTH, ETN_CLASSES},
+      context_(new VerilatedContext),
+      model_(params_),
+      mem_(options.seed * 7919 + 1, [this](uint64_t cycle, const std::string& text) { fail(cycle, text); }),
+      axil_([this](uint64_t cycle, const std::string& text) { fail(cycle, text); }),
+      stream_(events_, ETN_FEATURES),
+      checker_(options.check, [this](uint64_t cycle, const std::string& text) { fail(cycle, text); }),
+      rng_(options.seed) {
+  context_->commandArgs(argc, argv);
+  context_->fatalOnError(false);
+  top_.reset(new Vetn_top(context_.get(), "etn_top"));
+  mem_.set_latency(options.mem_latency);
+  mem_.set_backpressure(options.mem_backpressure);
+  axil_.on_read_accept([this](AxilRead& read, uint64_t cycle) { expect_read(read, cycle); });
+  axil_.on_read_done([this](AxilRead& read, uint64_t cycle) { check_read(read, cycle); });
+  axil_.on_write_accept([this](AxilWrite& write, uint64_t cycle) { accept_write(write, cycle); });
+  axil_.on_write_done([this](AxilWrite& write, uint64_t cycle) {
+    if (write.bresp != write.expected_resp)
+      fail(cycle, "register write " + hex(write.addr) + ": BRESP " + std::to_string(write.bresp) + ", expected " +
+                      std::to_string(write.expected_resp));
+  });
+  max_cycles_ = options.max_cycles ? options.max_cycles : options.crossings * 40 + 4000000;
+  reset_mirror();
+}
+
+Bench::~Bench() {
+  if (top_) top_->final();
+}
+
+void Bench::fail(uint64_t cycle, const std::string& text) {
+  ++failures_;
+  if (failures_ <= options_.max_failures) std::printf("FAIL cycle %llu: %s\n", static_cast<unsigned long long>(cycle), text.c_str());
+  if (failures_ == options_.max_failures && stop_at_limit_) throw RunAbort("stopped after " + std::to_string(failures_) + " failures");
+}
+
+// =============================================================================
+// One clock cycle
+// =============================================================================
+void Bench::tick() {
+  Vetn_top& top = *top_;
+
+  // inputs of this cycle
+  StreamPins stream;
+  stream_.drive(stream, cycle_);
+  AxiManagerIn memory;
+  mem_.drive(memory, cycle_);
+  AxilManagerOut lite;
+  axil_.drive(lite, rst_n_, cycle_);
+
+  top.clk = 0;
+  top.rst_n = rst_n_;
+  top.orbit = stream.orbit;
+  top.s_axis_tvalid = stream.tvalid;
+  put_wide(top.s_axis_tdata, stream.tdata);
+  top.s_axis_tuser = stream.tuser;
+  top.s_axis_tlast = stream.tlast;
+
+  top.m_axi_arready = memory.arready;
+  top.m_axi_rvalid = memory.rvalid;
+  top.m_axi_rid = memory.rid;
+  put_wide(top.m_axi_rdata, memory.rdata);
+  top.m_axi_rresp = memory.rresp;
+  top.m_axi_rlast = memory.rlast;
+  top.m_axi_awready = memory.awready;
+  top.m_axi_wready = memory.wready;
+  top.m_axi_bvalid = memory.bvalid;
+  top.m_axi_bid = memory.bid;
+  top.m_axi_bresp = memory.bresp;
+
+  top.s_axil_awaddr = lite.awaddr;
+  top.s_axil_awprot = 0;
+  top.s_axil_awvalid = lite.awvalid;
+  top.s_axil_wdata = lite.wdata;
+  top.s_axil_wstrb = lite.wstrb;
+  top.s_axil_wvalid = lite.wvalid;
+  top.s_axil_bready = lite.bready;
+  top.s_axil_araddr = lite.araddr;
+  top.s_axil_arprot = 0;
+  top.s_axil_arvalid = lite.arvalid;
+  top.s_axil_rready = lite.rready;
+  top.eval();
+
+  // outputs of this cycle
+  AxiManagerOut manager;
+  manager.arvalid = top.m_axi_arvalid;
+  manager.arid = top.m_axi_arid;
+  manager.araddr = top.m_axi_araddr;
+  manager.arlen = top.m_axi_arlen;
+  manager.arsize = top.m_axi_arsize;
+  manager.arburst = top.m_axi_arburst;
+  manager.arcache = top.m_axi_arcache;
+  manager.arprot = top.m_axi_arprot;
+  manager.rready = top.m_axi_rready;
+  manager.awvalid = top.m_axi_awvalid;
+  manager.awid = top.m_axi_awid;
+  manager.awaddr = top.m_axi_awaddr;
+  manager.awlen = top.m_axi_awlen;
+  manager.awsize = top.m_axi_awsize;
+  manager.awburst = top.m_axi_awburst;
+  manager.awcache = top.m_axi_awcache;
+  manager.awprot = top.m_axi_awprot;
+  manager.wvalid = top.m_axi_wvalid;
+  manager.wdata = get_wide(top.m_axi_wdata);
+  manager.wstrb = top.m_axi_wstrb;
+  manager.wlast = top.m_axi_wlast;
+  manager.bready = top.m_axi_bready;
+
+  AxilManagerIn subordinate;
+  subordinate.awready = top.s_axil_awready;
+  subordinate.wready = top.s_axil_wready;
+  subordinate.bvalid = top.s_axil_bvalid;
+  subordinate.bresp = top.s_axil_bresp;
+  subordinate.arready = top.s_axil_arready;
+  subordinate.rvalid = top.s_axil_rvalid;
+  subordinate.rdata = top.s_axil_rdata;
+  subordinate.rresp = top.s_axil_rresp;
+
+  bool trig_valid = top.trig_valid;
+  auto word = get_wide(top.trig_word);
+  irq_ = top.irq;
+
+  // handshakes; reads see the registers as they stand at the start of the cycle
+  counters_now_ = model_.counters();
+  accepted_.clear();
+  prescale_write_ = {};
+  if (!rst_n_ && !rst_n_before_ && irq_) fail("irq high in reset");
+  if (options_.trace && rst_n_ && irq_ != irq_before_)
+    std::printf("trace %llu: irq %d\n", static_cast<unsigned long long>(cycle_), irq_ ? 1 : 0);
+  if (rst_n_ && irq_ && !irq_before_) on_irq_rise();
+  mem_.sample(manager, rst_n_, rst_n_before_, cycle_);
+  axil_.sample(subordinate, rst_n_, rst_n_before_, cycle_);
+
+  // reference model
+  etn::CycleIn in;
+  in.rst_n = rst_n_;
+  in.orbit = stream.orbit;
+  in.tvalid = stream.tvalid;
+  in.tdata = stream.tdata;
+  in.tuser = stream.tuser;
+  in.tlast = stream.tlast;
+  in.run = (rw_[ETN_CTRL] & ETN_CTRL_RUN) != 0;
+  in.model_ok = model_ok_;
+  in.orbit_len = rw_[ETN_ORBIT_LEN];
+  for (int c = 0; c < 4; ++c) in.prescale[static_cast<size_t>(c)] = rw_[ETN_PRESCALE(c)];
+  in.prescale_write = prescale_write_;
+  model_.step(in);
+  checker_.step(cycle_, trig_valid, word, model_);
+
+  // register writes take effect at the end of their acceptance cycle
+  for (const AxilWrite& write : accepted_) apply_write(write, cycle_);
+  if (!rst_n_) reset_mirror();
+
+  top.clk = 1;
+  top.eval();
+  // An assertion failure is counted and the run goes on, so what follows it
+  // is still checked. Only $finish without an error ends the run.
+  if (context_->gotError()) {
+    context_->gotError(false);
+    context_->gotFinish(false);
+    fail("assertion failed in the design (see the message above)");
+  }
+  if (context_->gotFinish()) {
+    fail("design called $finish");
+    throw RunAbort("simulation finished by the design");
+  }
+
+  rst_n_before_ = rst_n_;
+  irq_before_ = rst_n_ ? irq_ : false;
+  ++cycle_;
+  if (cycle_ >= max_cycles_) {
+    fail("watchdog: " + std::to_string(max_cycles_) + " cycles");
+    throw RunAbort("watchdog");
+  }
+}
+
+void Bench::idle(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) tick();
+}
+
+void Bench::wait_until(const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+  uint64_t start = cycle_;
+  while (!done()) {
+    if (cycle_ - start >= limit) {
+      fail("watchdog: " + what + " not done in " + std::to_string(limit) + " cycles");
+      throw RunAbort("watchdog");
+    }
+    tick();
+  }
+}
+
+void Bench::reset_mirror() {
+  rw_.clear();
+  for (const RegInfo& info : kRegs)
+    if (info.kind == Kind::Rw) rw_[info.offset] = info.reset;
+  model_ok_ = false;
+  load_running_ = false;
+  expect_commit_ = false;
+  cause_known_ = true;
+  cause_ = ETN_CAUSE_NONE;
+  crc_known_ = true;
+  crc_ = 0;
+  counter_base_ = {};
+  aborted_ = false;
+}
+
+void Bench::reset(int cycles, const std::function<void()>& before_release) {
+  stream_.stop();
+  checker_.unlock();
+  rst_n_ = false;
+  uint64_t start = cycle_;
+  idle(static_cast<uint64_t>(cycles));
+  if (before_release) before_release();
+  rst_n_ = true;
+  if (options_.trace)
+    std::printf("trace %llu: rst_n low in cycles %llu to %llu\n", static_cast<unsigned long long>(cycle_),
+                static_cast<unsigned long long>(start), static_cast<unsigned long long>(cycle_ - 1));
+}
+
+// =============================================================================
+// Registers
+// =============================================================================
+uint32_t Bench::read(uint32_t addr) {
+  ReadHandle handle = axil_.read(addr);
+  wait_until([&] { return handle->done; }, kAccessLimit, "register read " + hex(addr));
+  if (handle->aborted) fail("register read " + hex(addr) + " cut by reset");
+  return handle->rdata;
+}
+
+AxilWrite Bench::write(uint32_t addr, uint32_t data, uint32_t strb, int aw_delay, int w_delay) {
+  WriteHandle handle = axil_.write(addr, data, strb, aw_delay, w_delay);
+  wait_until([&] { return handle->done; }, kAccessLimit, "register write " + hex(addr));
+  if (handle->aborted) fail("register write " + hex(addr) + " cut by reset");
+  return *handle;
+}
+
+void Bench::expect_read(AxilRead& read, uint64_t cycle) {
+  (void)cycle;
+  const RegInfo* info = find_reg(read.addr);
+  read.check = true;
+  read.mask = 0xFFFFFFFFu;
+  if (!info) {
+    read.expected = 0;
+    read.expected_resp = kRespSlverr;
+    return;
+  }
+  read.expected_resp = kRespOkay;
+  switch (info->kind) {
+    case Kind::Const:
+      read.expected = info->reset;
+      break;
+    case Kind::Rw:
+      read.expected = rw_[info->offset];
+      break;
+    case Kind::Status: {
+      uint32_t mask = ETN_STATUS_MODEL_OK | ETN_STATUS_LOCKED | ETN_STATUS_SPY_BUSY | ETN_STATUS_PLAY_SRC |
+                      ETN_STATUS_PLAY_BUSY | 0xFFFFF008u;
+      uint32_t value = (model_ok_ ? ETN_STATUS_MODEL_OK : 0) | (model_.locked() ? ETN_STATUS_LOCKED : 0);
+      if (!load_running_ && cause_known_) {
+        mask |= ETN_STATUS_BUSY | ETN_STATUS_DRAIN | 0xF0u;
+        value |= static_cast<uint32_t>(cause_) << 4;
+      } else if (load_running_ && expect_commit_ && cycle > load_cycle_) {
+        mask |= ETN_STATUS_BUSY;
+        value |= ETN_STATUS_BUSY;
+      }
+      read.expected = value;
+      read.mask = mask;
+      break;
+    }
+    case Kind::Crc:
+      read.expected = crc_;
+      if (!crc_known_) read.mask = 0;
+      break;
+    case Kind::Bx:
+    case Kind::OrbitCount:
+      // The value is compared only away from phase 0, where the model's
+      // last stepped cycle holds the same BX as the read cycle.
+      if (!model_.locked()) {
+        read.expected = 0;
+      } else if (model_.phase() == kPhases - 1) {
+        read.mask = 0;
+      } else if (info->kind == Kind::Bx) {
+        read.expected = model_.bx() | ((model_.orbit_count() & 0xFFFFu) << 16);
+      } else {
+        read.expected = model_.orbit_count();
+      }
+      break;
+    case Kind::Counter: {
+      uint32_t total = counter_total(counters_now_, info->index);
+      uint32_t since = total - counter_base_[static_cast<size_t>(info->index)];
+      read.expected = std::min(since, kCounterMax);
+      if (counter_free_) read.mask = 0;
+      break;
+    }
+    case Kind::IrqStatus:
+      read.expected = 0;
+      read.mask = 0xFFFFFFF0u;
+      break;
+    case Kind::Zero:
+      read.expected = 0;
+      break;
+  }
+}
+
+void Bench::check_read(AxilRead& read, uint64_t cycle) {
+  if (read.aborted || !read.check) return;
+  const RegInfo* info = find_reg(read.addr);
+  std::string name = info ? info->name : "unmapped " + hex(read.addr);
+  if (options_.trace)
+    std::printf("trace %llu: read %s AR %llu -> %s resp %u\n", static_cast<unsigned long long>(cycle), name.c_str(),
+                static_cast<unsigned long long>(read.ar_cycle), hex(read.rdata).c_str(), read.rresp);
+  if (read.rresp != read.expected_resp)
+    fail(cycle, "read " + name + ": RRESP " + std::to_string(read.rresp) + ", expected " +
+                    std::to_string(read.expected_resp));
+  if ((read.rdata & read.mask) != (read.expected & read.mask))
+    fail(cycle, "read " + name + " (AR at cycle " + std::to_string(read.ar_cycle) + "): " + hex(read.rdata) +
+                    ", expected " + hex(read.expected) + " under mask " + hex(read.mask));
+
+  // end of a load that fails
+  if (info && info->kind == Kind::Status && load_running_ && read.ar_cycle > load_cycle_ &&
+      !(read.rdata & ETN_STATUS_BUSY)) {
+    load_running_ = false;
+    cause_known_ = true;
+    cause_ = static_cast<int>(ETN_STATUS_CAUSE(read.rdata));
+    if (expect_commit_) {
+      fail(cycle, pending_.label + ": load ended with cause " + std::to_string(cause_) + " and no commit");
+    } else if (cause_ != expected_cause_) {
+      fail(cycle, pending_.label + ": STATUS.CAUSE " + std::to_string(cause_) + ", expected " +
+                      std::to_string(expected_cause_));
+    }
+    if (read.rdata & (ETN_STATUS_DRAIN | ETN_STATUS_MODEL_OK))
+      fail(cycle, pending_.label + ": DRAIN or MODEL_OK set after the failed load went idle");
+    cause_ = expected_cause_;
+  }
+}
+
+void Bench::accept_write(AxilWrite& write, uint64_t cycle) {
+  const RegInfo* info = find_reg(write.addr);
+  if (options_.trace)
+    std::printf("trace %llu: write %s %s strb %x\n", static_cast<unsigned long long>(cycle),
+                info ? info->name : hex(write.addr).c_str(), hex(write.data).c_str(), write.strb);
+  write.expected_resp = info ? kRespOkay : kRespSlverr;
+  for (int c = 0; c < 4; ++c)
+    if (write.addr == ETN_PRESCALE(c)) prescale_write_[static_cast<size_t>(c)] = true;
+  accepted_.push_back(write);
+  if (after_accept_) after_accept_(write, cycle);
+}
+
+void Bench::apply_write(const AxilWrite& write, uint64_t cycle) {
+  const RegInfo* info = find_reg(write.addr);
+  if (!info) return;
+  uint32_t lanes = lane_mask(write.strb);
+  if (info->kind == Kind::Rw) {
+    uint32_t& value = rw_[info->offset];
+    value = ((value & ~lanes) | (write.data & lanes)) & info->mask;
+  }
+  if (info->kind == Kind::Counter) counter_base_[static_cast<size_t>(info->index)] = counter_total(counters_now_, info->index);
+
+  if (info->offset == ETN_CTRL) {
+    bool load = (write.data & lanes & ETN_CTRL_LOAD) != 0;
+    bool abort = (write.data & lanes & ETN_CTRL_ABORT) != 0;
+    if (abort) {
+      if (load_running_) {
+        aborted_ = true;
+        abort_cycle_ = cycle;
+        expect_commit_ = false;
+        expected_cause_ = ETN_CAUSE_ABORT;
+      }
+    } else if (load && !load_running_) {
+      load_running_ = true;
+      load_cycle_ = cycle;
+      model_ok_ = false;
+      committed_ = false;
+      cause_known_ = false;
+      crc_known_ = false;
+      aborted_ = false;
+    }
+  }
+}
+
+void Bench::set_run(bool run) {
+  uint32_t ctrl = rw_[ETN_CTRL] & kCtrlRw;
+  write(ETN_CTRL, run ? (ctrl | ETN_CTRL_RUN) : (ctrl & ~ETN_CTRL_RUN));
+}
+
+void Bench::check_ids() {
+  read(ETN_ID);
+  read(ETN_VERSION);
+  read(ETN_BUILD);
+}
+
+void Bench::check_all_registers() {
+  for (const RegInfo& info : kRegs) read(info.offset);
+  for (uint32_t offset : kUnmapped) read(offset);
+}
+
+// =============================================================================
+// Model loads
+// =============================================================================
+std::vector<uint8_t> Bench::gathered(const LoadSpec& spec) const {
+  uint32_t length = spec.length ? spec.length : static_cast<uint32_t>(spec.image.size());
+  std::vector<uint8_t> bytes;
+  bytes.reserve(length);
+  for (uint32_t offset = 0; offset < length; ++offset) {
+    uint32_t addr = spec.base + (offset / spec.line) * spec.stride + offset % spec.line;
+    bytes.push_back(mem_.byte(addr));
+  }
+  return bytes;
+}
+
+void Bench::begin_load(const LoadSpec& spec) {
+  pending_ = spec;
+  uint32_t length = spec.length ? spec.length : static_cast<uint32_t>(spec.image.size());
+  bool params_ok = length && spec.line && spec.base % 16 == 0 && length % 16 == 0 && spec.line % 16 == 0 &&
+                   spec.stride % 16 == 0 && spec.stride >= spec.line;
+
+  // image lines, with poison in the gaps
+  if (params_ok) {
+    uint32_t lines = (length + spec.line - 1) / spec.line;
+    if (spec.stride > spec.line) mem_.fill(spec.base, static_cast<size_t>(lines) * spec.stride, kPoison);
+    for (uint32_t m = 0; m * spec.line < spec.image.size(); ++m) {
+      size_t start = static_cast<size_t>(m) * spec.line;
+      size_t size = std::min<size_t>(spec.line, spec.image.size() - start);
+      mem_.write_bytes(spec.base + m * spec.stride, &spec.image[start], size);
+    }
+    mem_.set_lines(spec.base, length, spec.line, spec.stride);
+    uint32_t trailer = length - 16;
+    mem_.watch(spec.base + (trailer / spec.line) * spec.stride + trailer % spec.line);
+  } else {
+    mem_.watch(0xFFFFFFFFu);
+  }
+  mem_.clear_stats();
+  if (spec.inject_resp != kRespOkay)
+    mem_.inject(spec.base + (spec.inject_offset / spec.line) * spec.stride + spec.inject_offset % spec.line,
+                spec.inject_resp);
+  else
+    mem_.clear_inject();
+
+  // expected result, from the parameters, the injection or the model
+  if (!params_ok) {
+    expected_cause_ = ETN_CAUSE_PARAM;
+    pending_bytes_.clear();
+  } else {
+    pending_bytes_ = gathered(spec);
+    etn::RefModel scratch(params_);
+    etn::LoadRegs regs{spec.base, length, spec.line, spec.stride};
+    try {
+      expected_cause_ = scratch.load_image(pending_bytes_, regs);
+    } catch (const std::exception& error) {
+      fail(spec.label + ": model rejects the image: " + error.what());
+      expected_cause_ = -1;
+    }
+    if (spec.inject_resp != kRespOkay && spec.inject_offset < length &&
+        (expected_cause_ == ETN_CAUSE_OK || expected_cause_ == ETN_CAUSE_CRC))
+      expected_cause_ = spec.inject_resp == kRespSlverr ? ETN_CAUSE_SLVERR : ETN_CAUSE_DECERR;
+  }
+  if (spec.forced_cause >= 0) expected_cause_ = spec.forced_cause;
+  expect_commit_ = expected_cause_ == ETN_CAUSE_OK;
+
+  // interrupt set-up, so the commit cycle shows on irq
+  write(ETN_IRQ_STATUS, ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR);
+  write(ETN_IRQ_ENABLE, ETN_IRQ_LOAD_DONE);
+  tick();
+  if (irq_) fail(spec.label + ": irq still high after LOAD_DONE was cleared");
+
+  write(ETN_MODEL_BASE, spec.base);
+  write(ETN_MODEL_LEN, length);
+  write(ETN_MODEL_LINE, spec.line);
+  write(ETN_MODEL_STRIDE, spec.stride);
+  write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD);
+  if (!load_running_) fail(spec.label + ": LOAD written while a load was still running");
+}
+
+void Bench::on_irq_rise() {
+  if (!load_running_) {
+    fail("irq rose with no load running");
+    return;
+  }
+  const std::string& label = pending_.label;
+  if (!expect_commit_) fail(label + ": block committed, expected cause " + std::to_string(expected_cause_));
+  if (!mem_.watch_seen()) {
+    fail(label + ": commit before the trailer beat was read");
+  } else {
+    uint64_t delay = cycle_ - mem_.watch_cycle();
+    if (delay > kCommitWithin || delay == 0)
+      fail(label + ": MODEL_OK set " + std::to_string(delay) + " cycles after the trailer beat, limit " +
+           std::to_string(kCommitWithin));
+  }
+  uint32_t length = static_cast<uint32_t>(pending_bytes_.size());
+  etn::LoadRegs regs{pending_.base, length, pending_.line, pending_.stride};
+  try {
+    int cause = model_.load_image(pending_bytes_, regs);
+    if (cause != ETN_CAUSE_OK) fail(label + ": model gives cause " + std::to_string(cause) + " for the committed image");
+  } catch (const std::exception& error) {
+    fail(label + ": model rejects the committed image: " + error.what());
+  }
+  model_ok_ = true;
+  load_running_ = false;
+  committed_ = true;
+  cause_known_ = true;
+  cause_ = ETN_CAUSE_OK;
+  crc_known_ = length >= 16;
+  crc_ = length >= 16 ? crc32_bytes(pending_bytes_.data(), length - 16) : 0;
+}
+
+void Bench::finish_load() {
+  const std::string label = pending_.label;
+  uint64_t start = cycle_;
+  while (load_running_) {
+    if (cycle_ - start > kLoadLimit) {
+      fail("watchdog: " + label + " did not end in " + std::to_string(kLoadLimit) + " cycles");
+      throw RunAbort("watchdog");
+    }
+    if (axil_.reads_idle()) axil_.read(ETN_STATUS);
+    tick();
+  }
+  wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
+
+  uint32_t status = read(ETN_STATUS);
+  std::printf("note: %s: cause %u, expected %d, %llu beats read, LOAD at cycle %llu, ended by cycle %llu\n",
+              label.c_str(), ETN_STATUS_CAUSE(status), expected_cause_,
+              static_cast<unsigned long long>(mem_.loader_beats()), static_cast<unsigned long long>(load_cycle_),
+              static_cast<unsigned long long>(cycle_));
+  uint32_t irq_status = read(ETN_IRQ_STATUS);
+  bool ok = ETN_STATUS_CAUSE(status) == ETN_CAUSE_OK;
+  if (ok != ((irq_status & ETN_IRQ_LOAD_DONE) != 0))
+    fail(label + ": IRQ_STATUS.LOAD_DONE " + std::to_string((irq_status & ETN_IRQ_LOAD_DONE) != 0) + " after cause " +
+         std::to_string(ETN_STATUS_CAUSE(status)));
+  if (!ok && !(irq_status & ETN_IRQ_LOAD_ERR)) fail(label + ": IRQ_STATUS.LOAD_ERR clear after a failed load");
+  if (ok && (irq_status & ETN_IRQ_LOAD_ERR)) fail(label + ": IRQ_STATUS.LOAD_ERR set after a commit");
+  read(ETN_MODEL_CRC);
+
+  if (committed_) {
+    uint32_t length = static_cast<uint32_t>(pending_bytes_.size());
+    const auto& reads = mem_.loader_reads();
+    uint64_t beats = length / 16;
+    bool once = reads.size() == beats;
+    for (const auto& entry : reads) once = once && entry.second == 1;
+    if (!once || mem_.loader_beats() != beats)
+      fail(label + ": loader read " + std::to_string(mem_.loader_beats()) + " beats over " +
+           std::to_string(reads.size()) + " addresses, expected each of " + std::to_string(beats) + " once");
+  }
+  if (expected_cause_ == ETN_CAUSE_PARAM && mem_.loader_requests() != 0)
+    fail(label + ": " + std::to_string(mem_.loader_requests()) + " reads issued for invalid load parameters");
+
+  // after an error no new read may start later than the cycle after it
+  uint64_t error_at = 0;
+  bool error_seen = false;
+  if (pending_.inject_resp != kRespOkay && mem_.error_sent()) {
+    error_at = mem_.error_cycle();
+    error_seen = true;
+    if (pending_.need_outstanding && mem_.outstanding_at_error() == 0)
+      fail(label + ": no other read outstanding at the error beat, the case was not exercised");
+  } else if (pending_.inject_resp != kRespOkay) {
+    fail(label + ": the injected error beat was never read");
+  }
+  if (aborted_) {
+    error_at = abort_cycle_;
+    error_seen = true;
+  }
+  if ((expected_cause_ == ETN_CAUSE_HEADER || expected_cause_ == ETN_CAUSE_LENGTH) && mem_.loader_beats()) {
+    error_at = mem_.first_beat_cycle();
+    error_seen = true;
+  }
+  if (error_seen)
+    for (uint64_t started : mem_.loader_request_starts())
+      if (started > error_at + 1)
+        fail(label + ": read request started at cycle " + std::to_string(started) + " after the error at cycle " +
+             std::to_string(error_at));
+  aborted_ = false;
+  mem_.clear_inject();
+}
+
+// =============================================================================
+// Traffic
+// =============================================================================
+void Bench::start_stream(int prelock) {
+  uint64_t lock = cycle_ + 4 + rng_() % kPhases + static_cast<uint64_t>(prelock) * kPhases;
+  stream_.start(lock, rw_[ETN_ORBIT_LEN], prelock);
+  checker_.lock(lock);
+}
+
+void Bench::run_to(int64_t target) {
+  while (crossing() < target) tick();
+}
+
+void Bench::clear_counters() {
+  for (const RegInfo& info : kRegs)
+    if (info.kind == Kind::Counter) write(info.offset, 0);
+}
+
+void Bench::finish() {
+  stream_.force(crossing() + 1, EventOp::Ok);
+  run_to(crossing() + kTailCrossings);
+  for (const RegInfo& info : kRegs)
+    if (info.kind == Kind::Counter) read(info.offset);
+  read(ETN_STATUS);
+  idle(100);
+}
+
+// =============================================================================
+// Inputs
+// =============================================================================
+std::vector<uint8_t> Bench::make_image(const std::string& source, uint64_t seed) {
+  if (source.compare(0, 4, "gen:") == 0) {
+    std::mt19937_64 rng(seed);
+    return pack_image(make_tables(shape_, source.substr(4), rng));
+  }
+  std::ifstream in(source, std::ios::binary);
+  if (!in) throw std::runtime_error("cannot open model image " + source);
+  std::vector<uint8_t> bytes((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
+  if (bytes.empty() || bytes.size() % 16) throw std::runtime_error("model image " + source + " is not whole 16-byte words");
+  return bytes;
+}
+
+void Bench::prepare_inputs() {
+  image_ = make_image(options_.model, options_.seed);
+  second_image_ = options_.model.compare(0, 4, "gen:") == 0 ? make_image(options_.model, options_.seed + 1) : image_;
+
+  std::string error;
+  if (options_.events.compare(0, 4, "gen:") == 0) {
+    std::vector<std::array<int16_t, 127>> cuts;
+    if (options_.events == "gen:ties") cuts = image_cuts(image_, shape_);
+    uint64_t lines = std::min<uint64_t>(options_.crossings, 50000);
+    std::mt19937_64 rng(options_.seed * 31 + 5);
+    if (!events_.generate(options_.events.substr(4), static_cast<int>(lines), ETN_FEATURES, cuts, rng, error))
+      throw std::runtime_error(error);
+  } else if (!events_.load(options_.events, ETN_FEATURES, error)) {
+    throw std::runtime_error(error);
+  }
+}
+
+LoadSpec Bench::good_load() const {
+  LoadSpec spec;
+  spec.image = image_;
+  spec.label = "load";
+  return spec;
+}
+
+// =============================================================================
+// Scenarios
+// =============================================================================
+void Bench::test_basic() {
+  load(good_load());
+  set_run(true);
+  start_stream();
+  if (!options_.scores.empty()) checker_.capture(options_.crossings);
+  run_to(static_cast<int64_t>(options_.crossings));
+  finish();
+}
+
+void Bench::test_regs() {
+  check_all_registers();
+
+  // read-write registers, whole words and single lanes
+  for (const RegInfo& info : kRegs) {
+    if (info.kind != Kind::Rw || info.offset == ETN_CTRL || info.offset == ETN_IRQ_ENABLE) continue;
+    write(info.offset, 0x5A5AA5A5u & info.mask);
+    read(info.offset);
+    write(info.offset, 0xFFFFFFFFu, 0x2);
+    read(info.offset);
+    write(info.offset, info.reset);
+    read(info.offset);
+  }
+  write(ETN_MODEL_BASE, 0x11223344u);
+  for (uint32_t strb = 0; strb < 16; ++strb) {
+    write(ETN_MODEL_BASE, 0xA0B0C0D0u + strb, strb);
+    read(ETN_MODEL_BASE);
+  }
+  write(ETN_MODEL_BASE, 0);
+
+  // read-only and unmapped writes
+  for (const RegInfo& info : kRegs)
+    if (info.kind == Kind::Const || info.kind == Kind::Status || info.kind == Kind::Crc || info.kind == Kind::Bx ||
+        info.kind == Kind::OrbitCount || info.kind == Kind::Zero) {
+      write(info.offset, 0xFFFFFFFFu);
+      read(info.offset);
+    }
+  for (uint32_t offset : kUnmapped) write(offset, 0xFFFFFFFFu);
+  check_all_registers();
+
+  // AW before W, W before AW
+  write(ETN_PRESCALE(1), 7, 0xF, 0, 3);
+  read(ETN_PRESCALE(1));
+  write(ETN_PRESCALE(1), 9, 0xF, 3, 0);
+  read(ETN_PRESCALE(1));
+  write(ETN_PRESCALE(1), 1, 0xF, 2, 2);
+
+  // read and write of one register in the same cycle
+  bool same_cycle = false;
+  for (int attempt = 0; attempt < 4 && !same_cycle; ++attempt) {
+    WriteHandle written = axil_.write(ETN_MODEL_STRIDE, 0x2000u + 16u * static_cast<uint32_t>(attempt));
+    ReadHandle seen = axil_.read(ETN_MODEL_STRIDE);
+    wait_until([&] { return written->done && seen->done; }, kAccessLimit, "simultaneous access");
+    same_cycle = seen->ar_cycle == written->accept_cycle;
+  }
+  if (!same_cycle) fail("regs: AR and write acceptance never met in one cycle, the case was not exercised");
+  write(ETN_MODEL_STRIDE, ETN_RST_MODEL_STRIDE);
+
+  // traffic with an error in every crossing
+  load(good_load());
+  set_run(true);
+  start_stream();
+  run_to(20);
+  stream_.force(crossing() + 1, EventOp::Miss);
+  run_to(crossing() + 4);
+  uint32_t pending = read(ETN_IRQ_STATUS);
+  if (!(pending & ETN_IRQ_INPUT_ERR)) fail("regs: IRQ_STATUS.INPUT_ERR clear while every crossing is missing");
+
+  // W1C and RC clear against the event, swept over the ten phases. The event
+  // cycle is not fixed by the interface, so exactly one phase must see it.
+  for (int kind = 0; kind < 2; ++kind) {
+    uint32_t target = kind == 0 ? ETN_IRQ_STATUS : ETN_ERR_MISSING;
+    uint32_t clear = kind == 0 ? ETN_IRQ_INPUT_ERR : 0;
+    int hits = 0;
+    int exercised = 0;
+    counter_free_ = true;
+    for (int offset = 0; offset < kPhases; ++offset) {
+      wait_until([&] { return (cycle_ - stream_.lock_cycle()) % kPhases == static_cast<uint64_t>(offset); }, 20,
+                 "phase alignment");
+      ReadHandle follow;
+      after_accept_ = [&](const AxilWrite& written, uint64_t) {
+        if (written.addr == target) follow = axil_.read(target);
+      };
+      AxilWrite written = write(target, clear);
+      after_accept_ = nullptr;
+      wait_until([&] { return follow && follow->done; }, kAccessLimit, "read after clear");
+      if (follow->ar_cycle != written.accept_cycle + 1) continue;
+      ++exercised;
+      uint32_t value = kind == 0 ? (follow->rdata & ETN_IRQ_INPUT_ERR ? 1 : 0) : follow->rdata;
+      if (value > 1) fail("regs: " + std::string(kind ? "ERR_MISSING" : "INPUT_ERR") + " reads " + std::to_string(value) + " one cycle after its clear");
+      hits += value ? 1 : 0;
+      idle(7);
+    }
+    if (exercised != kPhases)
+      fail("regs: the read one cycle after the clear was exercised at " + std::to_string(exercised) + " of 10 phases");
+    else if (hits != 1)
+      fail("regs: " + std::string(kind ? "ERR_MISSING clear" : "INPUT_ERR W1C") + " met its event at " +
+           std::to_string(hits) + " of 10 phases, expected exactly 1");
+  }
+  stream_.force(crossing() + 1, EventOp::Ok);
+  run_to(crossing() + 3);
+  counter_free_ = false;
+  clear_counters();
+  write(ETN_IRQ_STATUS, ETN_IRQ_INPUT_ERR);
+  if (read(ETN_IRQ_STATUS) & ETN_IRQ_INPUT_ERR) fail("regs: INPUT_ERR still set after W1C with valid events only");
+  stream_.release();
+  run_to(static_cast<int64_t>(options_.crossings));
+  finish();
+}
+
+void Bench::test_prescale() {
+  write(ETN_PRESCALE(0), 0);
+  write(ETN_PRESCALE(1), 1);
+  write(ETN_PRESCALE(2), 3);
+  write(ETN_PRESCALE(3), 7);
+  load(good_load());
+  set_run(true);
+  start_stream();
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  run_to(total / 5);
+
+  // writes at every phase, so one meets a candidate's decision cycle
+  for (int offset = 0; offset < kPhases; ++offset) {
+    wait_until([&] { return (cycle_ - stream_.lock_cycle()) % kPhases == static_cast<uint64_t>(offset); }, 20,
+               "phase alignment");
+    write(ETN_PRESCALE(offset % 4), static_cast<uint32_t>(1 + offset % 3));
+    idle(11);
+  }
+  run_to(2 * total / 5);
+  set_run(false);
+  run_to(crossing() + 30);
+  set_run(true);
+  write(ETN_PRESCALE(0), 2);
+  write(ETN_PRESCALE(3), 0);
+  run_to(total);
+  finish();
+}
+
+void Bench::test_orbit() {
+  const std::string& name = options_.test;
+  uint32_t orbit_len = name == "orbit_small" ? 3 : kOrbitTest;
+  if (name != "orbit_lock") write(ETN_ORBIT_LEN, orbit_len);
+  load(good_load());
+  set_run(true);
+  start_stream(name == "orbit_lock" ? 6 : 0);
+  if (name == "orbit_bx") {
+    stream_.extra_marker(237, 0);
+    stream_.extra_marker(1000, 0);
+  } else if (name == "orbit_phase") {
+    stream_.extra_marker(150, 3);
+    stream_.extra_marker(455, 9);
+    stream_.extra_marker(600, 0);
+    stream_.extra_marker(600, 5);
+  } else if (name == "orbit_missing") {
+    stream_.skip_marker(300);
+    stream_.skip_marker(1200);
+  }
+  run_to(static_cast<int64_t>(options_.crossings));
+  finish();
+}
+
+void Bench::test_load_in_run() {
+  load(good_load());
+  set_run(true);
+  start_stream();
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  run_to(total / 3);
+  LoadSpec second = good_load();
+  second.image = second_image_;
+  second.base = kSecondBase;
+  second.label = "load in run";
+  load(second);
+  run_to(2 * total / 3);
+  LoadSpec third = good_load();
+  third.label = "load back in run";
+  load(third);
+  run_to(total);
+  finish();
+}
+
+void Bench::test_bad_load() {
+  const std::string& name = options_.test;
+  load(good_load());
+  set_run(true);
+  start_stream();
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  run_to(total / 4);
+
+  std::vector<LoadSpec> bad;
+  uint32_t size = static_cast<uint32_t>(image_.size());
+  if (name == "slverr" || name == "decerr") {
+    LoadSpec spec = good_load();
+    spec.inject_offset = (size / 2) & ~15u;
+    spec.inject_resp = name == "slverr" ? kRespSlverr : kRespDecerr;
+    spec.need_outstanding = true;
+    spec.label = name + " load";
+    bad.push_back(spec);
+  } else if (name == "bad_image") {
+    if (options_.alt_model.empty()) throw std::invalid_argument("test bad_image needs --alt-model");
+    LoadSpec spec = good_load();
+    spec.image = make_image(options_.alt_model, options_.seed);
+    spec.label = "image " + options_.alt_model;
+    bad.push_back(spec);
+  } else if (name == "crc") {
+    LoadSpec spec = good_load();
+    spec.image[static_cast<size_t>(leaf_row_word(shape_)) * 16 + 5] ^= 0x10;
+    spec.label = "leaf bit flip";
+    bad.push_back(spec);
+    spec = good_load();
+    spec.image[size - 16] ^= 0x01;
+    spec.label = "trailer bit flip";
+    bad.push_back(spec);
+  } else if (name == "header") {
+    const std::pair<const char*, std::pair<int, int>> edits[] = {
+        {"MAGIC", {0, 8}}, {"VERSION", {32, 8}}, {"FEATURES", {40, 8}}, {"ENGINES", {48, 8}},
+        {"DEPTH", {56, 4}}, {"CLASSES", {60, 4}}, {"TREES", {64, 16}}};
+    for (const auto& edit : edits) {
+      LoadSpec spec = good_load();
+      uint64_t value = get_bits(spec.image.data(), edit.second.first, edit.second.second);
+      if (std::string(edit.first) == "TREES") value = 10u * ETN_ENGINES + 1;
+      else value ^= 1;
+      set_bits(spec.image.data(), edit.second.first, edit.second.second, value);
+      refresh_crc(spec.image);
+      spec.label = std::string("header ") + edit.first;
+      bad.push_back(spec);
+    }
+  } else if (name == "length") {
+    LoadSpec spec = good_load();
+    set_bits(spec.image.data(), 80, 32, size + 16);
+    refresh_crc(spec.image);
+    spec.label = "header LENGTH one word long";
+    bad.push_back(spec);
+    spec = good_load();
+    spec.length = size - 16;
+    spec.label = "MODEL_LEN one word short";
+    bad.push_back(spec);
+    spec = good_load();
+    spec.length = size + 64;
+    spec.label = "MODEL_LEN four words long";
+    bad.push_back(spec);
+  } else if (name == "param") {
+    LoadSpec spec = good_load();
+    spec.image.clear();
+    spec.label = "MODEL_LEN 0";
+    bad.push_back(spec);
+    spec = good_load();
+    spec.base += 8;
+    spec.label = "MODEL_BASE unaligned";
+    bad.push_back(spec);
+    spec = good_load();
+    spec.length = size - 4;
+    spec.label = "MODEL_LEN unaligned";
+    bad.push_back(spec);
+    spec = good_load();
+    spec.line = 0;
+    spec.label = "MODEL_LINE 0";
+    bad.push_back(spec);
+    spec = good_load();
+    spec.line = 2048;
+    spec.stride = 1024;
+    spec.label = "MODEL_STRIDE below MODEL_LINE";
+    bad.push_back(spec);
+  }
+
+  for (LoadSpec& spec : bad) {
+    begin_load(spec);
+    if (expected_cause_ == ETN_CAUSE_OK) fail(spec.label + ": the corrupted image is accepted by the model");
+    finish_load();
+    run_to(crossing() + 40);
+  }
+  run_to(std::max<int64_t>(crossing() + 50, total / 2));
+  LoadSpec recover = good_load();
+  recover.label = "load after errors";
+  load(recover);
+  run_to(total);
+  finish();
+}
+
+void Bench::test_abort() {
+  load(good_load());
+  set_run(true);
+  start_stream();
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  run_to(total / 4);
+
+  LoadSpec spec = good_load();
+  spec.label = "aborted load";
+  spec.forced_cause = ETN_CAUSE_ABORT;
+  begin_load(spec);
+  wait_until([&] { return mem_.loader_beats() >= 64; }, kLoadLimit, "first beats of the load");
+  write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_ABORT);
+  finish_load();
+
+  // LOAD with ABORT, and ABORT alone, with no load running
+  mem_.clear_stats();
+  write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD | ETN_CTRL_ABORT);
+  idle(50);
+  write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_ABORT);
+  idle(50);
+  if (mem_.loader_requests()) fail("abort: LOAD with ABORT started reads");
+  read(ETN_STATUS);
+
+  LoadSpec recover = good_load();
+  recover.label = "load after abort";
+  load(recover);
+  run_to(crossing() + 30);
+  mem_.clear_stats();
+  write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD | ETN_CTRL_ABORT);
+  idle(50);
+  if (mem_.loader_requests()) fail("abort: LOAD with ABORT started reads with a model committed");
+  read(ETN_STATUS);
+  run_to(total);
+  finish();
+}
+
+void Bench::test_load_twice() {
+  load(good_load());
+  set_run(true);
+  start_stream();
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  run_to(total / 3);
+  LoadSpec spec = good_load();
+  spec.image = second_image_;
+  spec.base = kSecondBase;
+  spec.label = "load with a second LOAD";
+  begin_load(spec);
+  wait_until([&] { return mem_.loader_beats() >= 48; }, kLoadLimit, "first beats of the load");
+  write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD);
+  finish_load();
+  run_to(total);
+  finish();
+}
+
+void Bench::test_stride() {
+  LoadSpec spec = good_load();
+  spec.base = kStrideBase;
+  spec.line = 3008;
+  spec.stride = 5008;
+  spec.label = "strided load";
+  load(spec);
+  set_run(true);
+  start_stream();
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  run_to(total / 2);
+  spec = good_load();
+  spec.image = second_image_;
+  spec.base = kStrideBase + 0x100000u;
+  spec.line = 16;
+  spec.stride = 48;
+  spec.label = "one-beat lines";
+  load(spec);
+  run_to(total);
+  finish();
+}
+
+void Bench::test_reset_mid() {
+  load(good_load());
+  set_run(true);
+  start_stream();
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  run_to(total / 3);
+
+  // reset with a load and traffic in flight
+  LoadSpec spec = good_load();
+  spec.image = second_image_;
+  spec.base = kSecondBase;
+  spec.label = "load cut by reset";
+  begin_load(spec);
+  wait_until([&] { return mem_.loader_beats() >= 200 && mem_.outstanding() > 0; }, kLoadLimit,
+             "reads outstanding");
+  ReadHandle first;
+  reset(6, [&] { first = axil_.read(ETN_ID); });
+  tick();
+  if (!first->ar_done || first->ar_cycle != cycle_ - 1)
+    std::printf("note: the read presented in the first cycle after reset was not accepted in that cycle\n");
+  wait_until([&] { return first->done; }, kAccessLimit, "read after reset");
+  check_all_registers();
+
+  load(good_load());
+  set_run(true);
+  start_stream();
+  run_to(total - total / 3);
+  finish();
+}
+
+void Bench::write_scores() {
+  std::FILE* out = std::fopen(options_.scores.c_str(), "w");
+  if (!out) {
+    fail("cannot write " + options_.scores);
+    return;
+  }
+  const auto& observed = checker_.observed();
+  uint64_t written = 0;
+  for (uint64_t n = 0; n < options_.crossings; ++n) {
+    if (n >= observed.size() || !observed[n].first) continue;
+    const auto& word = observed[n].second;
+    std::fprintf(out, "%zu %llu %llx %llx", stream_.line_of(static_cast<int64_t>(n)),
+                 static_cast<unsigned long long>(Checker::field(word, 108, 3)),
+                 static_cast<unsigned long long>(Checker::field(word, 72, 4)),
+                 static_cast<unsigned long long>(Checker::field(word, 76, 4)));
+    for (int c = 0; c < 4; ++c) {
+      int64_t score = static_cast<int64_t>(Checker::field(word, 18 * c, 18));
+      if (score & 0x20000) score -= 0x40000;
+      std::fprintf(out, " %lld", static_cast<long long>(score));
+    }
+    std::fprintf(out, "\n");
+    ++written;
+  }
+  std::fclose(out);
+  if (written != options_.crossings)
+    fail("scores: " + std::to_string(written) + " of " + std::to_string(options_.crossings) + " crossings written");
+}
+
+// =============================================================================
+// Run
+// =============================================================================
+int Bench::run() {
+  static const std::map<std::string, void (Bench::*)()> kTests = {
+      {"basic", &Bench::test_basic},           {"regs", &Bench::test_regs},
+      {"prescale", &Bench::test_prescale},     {"orbit_lock", &Bench::test_orbit},
+      {"orbit_bx", &Bench::test_orbit},        {"orbit_phase", &Bench::test_orbit},
+      {"orbit_missing", &Bench::test_orbit},   {"orbit_small", &Bench::test_orbit},
+      {"load_in_run", &Bench::test_load_in_run}, {"slverr", &Bench::test_bad_load},
+      {"decerr", &Bench::test_bad_load},       {"crc", &Bench::test_bad_load},
+      {"header", &Bench::test_bad_load},       {"length", &Bench::test_bad_load},
+      {"param", &Bench::test_bad_load},        {"bad_image", &Bench::test_bad_load},        {"abort", &Bench::test_abort},
+      {"load_twice", &Bench::test_load_twice}, {"stride", &Bench::test_stride},
+      {"reset_mid", &Bench::test_reset_mid},
+  };
+  auto test = kTests.find(options_.test);
+  std::string outcome;
+  try {
+    if (test == kTests.end()) throw std::invalid_argument("unknown test '" + options_.test + "'");
+    prepare_inputs();
+    reset(kResetCycles);
+    check_ids();
+    (this->*(test->second))();
+    wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
+    if (!options_.scores.empty()) write_scores();
+  } catch (const RunAbort& stop) {
+    outcome = std::string(" (") + stop.what() + ")";
+  } catch (const std::exception& error) {
+    std::printf("FAIL: %s\n", error.what());
+    ++failures_;
+  }
+  stop_at_limit_ = false;
+  if (options_.check && checker_.checked() == 0) fail("no trigger word was compared");
+  if (options_.check && (checker_.min_latency() != 90 || checker_.max_latency() != 90) && checker_.words())
+    fail("latency " + std::to_string(checker_.min_latency()) + " to " + std::to_string(checker_.max_latency()) +
+         " cycles, expected exactly 90");
+
+  std::printf("etna_sim %s F%d_E%d_D%d_C%d seed %llu: %s%s, %llu cycles, %llu words, %llu compared, "
+              "latency %llu..%llu, %llu misses, %llu failures\n",
+              options_.test.c_str(), ETN_FEATURES, ETN_ENGINES, ETN_DEPTH, ETN_CLASSES,
+              static_cast<unsigned long long>(options_.seed), failures_ ? "FAIL" : "PASS", outcome.c_str(),
+              static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(checker_.words()),
+              static_cast<unsigned long long>(checker_.checked()),
+              static_cast<unsigned long long>(checker_.min_latency()),
+              static_cast<unsigned long long>(checker_.max_latency()),
+              static_cast<unsigned long long>(checker_.misses()), static_cast<unsigned long long>(failures_));
+  return failures_ ? 1 : 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options options;
+  try {
+    if (!parse_options(argc, argv, options)) {
+      usage();
+      return 2;
+    }
+  } catch (const std::exception& error) {
+    std::fprintf(stderr, "etna_sim: %s\n", error.what());
+    usage();
+    return 2;
+  }
+  try {
+    Bench bench(options, argc, argv);
+    return bench.run();
+  } catch (const std::exception& error) {
+    std::printf("FAIL: %s\n", error.what());
+    return 1;
+  }
+}
