@@ -1,0 +1,192 @@
+// =============================================================================
+// etn_decision.sv : class bits, masks, prescale and trigger word
+// =============================================================================
+
+module etn_decision
+  import etn_pkg::*;
+#(
+    parameter int ENGINES = DEF_ENGINES,
+    parameter int DEPTH   = DEF_DEPTH,
+    parameter int CLASSES = DEF_CLASSES
+) (
+    input logic               clk,
+    input logic               rst_n,
+          etn_score_if.dst    score,
+          etn_meta_if.dst     meta,
+          etn_load_if.dst     load,
+          etn_csr_if.decision csr,
+          etn_word_if.src     word
+);
+
+  localparam int XingCycles = 10;
+  localparam int TScore = t_score(DEPTH, ENGINES);
+  localparam int OkW = $clog2(TScore + 1);
+
+  // Crossings whose labels are alive at once. The entry of crossing n may be
+  // rewritten by a later crossing at the end of its decision cycle, which is
+  // safe because the entry is read within that cycle.
+  localparam int MetaAlive = (TScore - T_META + XingCycles - 1) / XingCycles;
+  localparam int MetaIdxW = $clog2(MetaAlive);
+  localparam int MetaSlots = 1 << MetaIdxW;
+
+  // ---------------------------------------------------------------------------
+  // Thresholds
+  // ---------------------------------------------------------------------------
+  logic               threshold_we;
+  logic               threshold_clk;
+  logic [SCORE_W-1:0] threshold     [CLASSES];
+
+  logic               unused_load;
+
+  assign threshold_we = load.we && (load.section == SEC_CONST1);
+  assign unused_load  = ^{load.index, load.group, load.row};
+
+  etn_clock_gate u_threshold_gate (
+      .clk (clk),
+      .en  (threshold_we),
+      .gclk(threshold_clk)
+  );
+
+  always_ff @(posedge threshold_clk) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      threshold[c] <= load.data[CONST_THRESH+SCORE_W*c+:SCORE_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Crossing labels
+  // ---------------------------------------------------------------------------
+  xing_meta_t meta_table [MetaSlots];
+  xing_meta_t labels;
+  logic       unused_tag;
+
+  assign unused_tag = ^{meta.tag[TAG_W-1:MetaIdxW], score.tag[TAG_W-1:MetaIdxW]};
+
+  for (genvar i = 0; i < MetaSlots; i++) begin : g_meta
+    logic       entry_we;
+    logic       entry_clk;
+    xing_meta_t entry;
+
+    assign entry_we = meta.valid && (meta.tag[MetaIdxW-1:0] == MetaIdxW'(i));
+
+    etn_clock_gate u_gate (
+        .clk (clk),
+        .en  (entry_we),
+        .gclk(entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      entry <= meta.meta;
+    end
+
+    assign meta_table[i] = entry;
+  end
+
+  assign labels = meta_table[score.tag[MetaIdxW-1:0]];
+
+  // ---------------------------------------------------------------------------
+  // Model held
+  // ---------------------------------------------------------------------------
+  // ok_run counts the cycles before this one with MODEL_OK set, up to T_SCORE
+  logic [OkW-1:0] ok_run;
+  logic           model_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !csr.model_ok) begin
+      ok_run <= '0;
+    end else if (ok_run != OkW'(TScore)) begin
+      ok_run <= ok_run + 1'b1;
+    end
+  end
+
+  assign model_held = csr.model_ok && (ok_run == OkW'(TScore));
+
+  // ---------------------------------------------------------------------------
+  // Class bits and prescale
+  // ---------------------------------------------------------------------------
+  logic                   unmasked;
+  logic [MAX_CLASSES-1:0] class_bits;
+  logic [MAX_CLASSES-1:0] trig_bits;
+
+  assign unmasked = labels.run && (labels.status == EV_VALID) && model_held;
+
+  for (genvar c = 0; c < MAX_CLASSES; c++) begin : g_class
+    if (c < CLASSES) begin : g_used
+      logic [   SCORE_W-1:0] class_score;
+      logic [PRESCALE_W-1:0] prescale;
+      logic [PRESCALE_W-1:0] count;
+      logic                  enabled;
+      logic                  reached;
+      logic                  candidate;
+
+      assign class_score   = score.scores[SCORE_W*c+:SCORE_W];
+      assign class_bits[c] = $signed(class_score) >= $signed(threshold[c]);
+
+      assign prescale      = csr.prescale[PRESCALE_W*c+:PRESCALE_W];
+      assign enabled       = (prescale != '0);
+      assign reached       = (count + 1'b1 == prescale);
+      assign candidate     = score.valid && unmasked && class_bits[c];
+      assign trig_bits[c]  = candidate && enabled && reached;
+
+      // A PRESCALE write clears the count after a candidate of the same cycle
+      // has used the old value and count.
+      always_ff @(posedge clk) begin
+        if (!rst_n || csr.prescale_wr[c]) begin
+          count <= '0;
+        end else if (candidate && enabled) begin
+          count <= reached ? '0 : count + 1'b1;
+        end
+      end
+    end else begin : g_unused
+      logic unused_prescale;
+
+      assign unused_prescale = ^{csr.prescale[PRESCALE_W*c+:PRESCALE_W], csr.prescale_wr[c]};
+      assign class_bits[c]   = 1'b0;
+      assign trig_bits[c]    = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Trigger word
+  // ---------------------------------------------------------------------------
+  logic [WORD_W-1:0] word_next;
+  logic              word_clk;
+
+  always_comb begin
+    word_next = '0;
+    for (int c = 0; c < CLASSES; c++) begin
+      word_next[WF_SCORE+SCORE_W*c+:SCORE_W] = score.scores[SCORE_W*c+:SCORE_W];
+    end
+    word_next[WF_CLASS+:MAX_CLASSES]         = class_bits;
+    word_next[WF_TRIG+:MAX_CLASSES]          = trig_bits;
+    word_next[WF_BX+:BX_W]                   = labels.bx;
+    word_next[WF_ORBIT+:$bits(labels.orbit)] = labels.orbit;
+    word_next[WF_STATUS+:$bits(ev_status_e)] = labels.status;
+    word_next[WF_PLAYBACK]                   = labels.playback;
+    word_next[WF_RUN]                        = labels.run;
+    word_next[WF_MODEL]                      = model_held;
+    word_next[WF_ORBITERR]                   = labels.orbit_err;
+    word_next[WF_SEQ+:TAG_W]                 = score.tag;
+  end
+
+  etn_clock_gate u_word_gate (
+      .clk (clk),
+      .en  (score.valid),
+      .gclk(word_clk)
+  );
+
+  always_ff @(posedge word_clk) begin
+    word.word <= word_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word.valid <= 1'b0;
+    end else begin
+      word.valid <= score.valid;
+    end
+  end
+
+  assign word.tag = word.word[WF_SEQ+:TAG_W];
+
+endmodule : etn_decision

@@ -1,0 +1,195 @@
+// =============================================================================
+// etn_score_reduce.sv : slot adder tree and class score accumulators
+// =============================================================================
+
+module etn_score_reduce
+  import etn_pkg::*;
+#(
+    parameter int ENGINES = DEF_ENGINES,
+    parameter int CLASSES = DEF_CLASSES
+) (
+    input logic            clk,
+    input logic            rst_n,
+          etn_leaf_if.dst  leaf,
+          etn_load_if.dst  load,
+          etn_score_if.src score
+);
+
+  localparam int Stages = add_stages(ENGINES);
+  localparam int SumW = LEAF_W + Stages;
+  localparam int TotalW = ((SumW > SCORE_W) ? SumW : SCORE_W) + 1;
+  localparam logic [SCORE_W-1:0] ScoreMax = {1'b0, {(SCORE_W - 1) {1'b1}}};
+  localparam logic [SCORE_W-1:0] ScoreMin = {1'b1, {(SCORE_W - 1) {1'b0}}};
+
+  // ---------------------------------------------------------------------------
+  // Model constants
+  // ---------------------------------------------------------------------------
+  logic               base_we;
+  logic               map_we;
+  logic               base_clk;
+  logic               map_clk;
+  logic [SCORE_W-1:0] base        [CLASSES];
+  logic [CLASS_W-1:0] slot_class  [  SLOTS];
+
+  logic               unused_load;
+
+  assign base_we     = load.we && (load.section == SEC_CONST0);
+  assign map_we      = load.we && (load.section == SEC_CONST1);
+  assign unused_load = ^{load.index, load.group, load.row};
+
+  etn_clock_gate u_base_gate (
+      .clk (clk),
+      .en  (base_we),
+      .gclk(base_clk)
+  );
+
+  etn_clock_gate u_map_gate (
+      .clk (clk),
+      .en  (map_we),
+      .gclk(map_clk)
+  );
+
+  always_ff @(posedge base_clk) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      base[c] <= load.data[CONST_BASE+SCORE_W*c+:SCORE_W];
+    end
+  end
+
+  always_ff @(posedge map_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_class[s] <= load.data[CONST_MAP+CLASS_W*s+:CLASS_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Adder tree
+  // ---------------------------------------------------------------------------
+  for (genvar k = 0; k <= Stages; k++) begin : g_level
+    localparam int Nodes = (ENGINES + (1 << k) - 1) >> k;
+    localparam int NodeW = LEAF_W + k;
+
+    logic [Nodes*NodeW-1:0] node;
+
+    if (k == 0) begin : g_leaves
+      assign node = leaf.leaves;
+    end else begin : g_add
+      localparam int Inputs = (ENGINES + (1 << (k - 1)) - 1) >> (k - 1);
+      localparam int InputW = NodeW - 1;
+
+      for (genvar j = 0; j < Nodes; j++) begin : g_node
+        logic [InputW-1:0] left;
+        logic [InputW-1:0] right;
+
+        assign left = g_level[k-1].node[2*j*InputW+:InputW];
+
+        if (2 * j + 1 < Inputs) begin : g_pair
+          assign right = g_level[k-1].node[(2*j+1)*InputW+:InputW];
+        end else begin : g_single
+          assign right = '0;
+        end
+
+        always_ff @(posedge clk) begin
+          node[j*NodeW+:NodeW] <= {left[InputW-1], left} + {right[InputW-1], right};
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot control alongside the tree
+  // ---------------------------------------------------------------------------
+  logic [CLASS_W-1:0] leaf_class;
+  logic [Stages-1:0] pipe_valid;
+  logic [Stages-1:0] pipe_first;
+  logic [Stages-1:0] pipe_last;
+  logic [CLASS_W-1:0] pipe_class[Stages];
+  logic [TAG_W-1:0] crossing_tag;
+
+  always_comb begin
+    leaf_class = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (leaf.slot == SLOT_W'(s)) leaf_class = slot_class[s];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_valid <= '0;
+    end else begin
+      pipe_valid <= {pipe_valid[Stages-2:0], leaf.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pipe_first    <= {pipe_first[Stages-2:0], leaf.slot == '0};
+    pipe_last     <= {pipe_last[Stages-2:0], leaf.slot == SLOT_W'(SLOTS - 1)};
+    pipe_class[0] <= leaf_class;
+    for (int k = 1; k < Stages; k++) begin
+      pipe_class[k] <= pipe_class[k-1];
+    end
+  end
+
+  // The tag of slot 9 is held until the score leaves, which is always before
+  // the next crossing's slot 9 arrives.
+  always_ff @(posedge clk) begin
+    if (leaf.valid && leaf.slot == SLOT_W'(SLOTS - 1)) crossing_tag <= leaf.tag;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Saturating class accumulators
+  // ---------------------------------------------------------------------------
+  logic               sum_valid;
+  logic               sum_first;
+  logic [CLASS_W-1:0] sum_class;
+  logic [   SumW-1:0] slot_sum;
+
+  assign sum_valid = pipe_valid[Stages-1];
+  assign sum_first = pipe_first[Stages-1];
+  assign sum_class = pipe_class[Stages-1];
+  assign slot_sum  = g_level[Stages].node;
+
+  for (genvar c = 0; c < MAX_CLASSES; c++) begin : g_class
+    if (c < CLASSES) begin : g_used
+      logic [SCORE_W-1:0] acc;
+      logic [SCORE_W-1:0] start;
+      logic [ TotalW-1:0] total;
+      logic [SCORE_W-1:0] clamped;
+      logic               in_range;
+
+      assign start = sum_first ? base[c] : acc;
+      assign total = {{(TotalW - SCORE_W) {start[SCORE_W-1]}}, start}
+          + {{(TotalW - SumW) {slot_sum[SumW-1]}}, slot_sum};
+
+      // Bits above the 18-bit range must all equal the sign bit
+      assign in_range = (total[TotalW-1:SCORE_W-1] == '0) || (total[TotalW-1:SCORE_W-1] == '1);
+
+      always_comb begin
+        if (in_range) clamped = total[SCORE_W-1:0];
+        else if (total[TotalW-1]) clamped = ScoreMin;
+        else clamped = ScoreMax;
+      end
+
+      always_ff @(posedge clk) begin
+        if (sum_valid) acc <= (sum_class == CLASS_W'(c)) ? clamped : start;
+      end
+
+      assign score.scores[SCORE_W*c+:SCORE_W] = acc;
+    end else begin : g_unused
+      assign score.scores[SCORE_W*c+:SCORE_W] = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Score output
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      score.valid <= 1'b0;
+    end else begin
+      score.valid <= sum_valid && pipe_last[Stages-1];
+    end
+  end
+
+  assign score.tag = crossing_tag;
+
+endmodule : etn_score_reduce
