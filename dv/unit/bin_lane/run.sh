@@ -5,7 +5,7 @@ set -euo pipefail
 
 features=${1:?FEATURES}
 seed=${2:-1}
-out=build/event/bin_lane_f${features}
+out=${UNIT_OUT:-build/unit}/bin_lane_f${features}
 
 rtl=(
   rtl/etn_pkg.sv
@@ -21,7 +21,7 @@ rtl=(
   dv/unit/bin_lane/etn_bin_lane_tb.sv
 )
 
-mkdir -p build/event
+mkdir -p "$(dirname "${out}")"
 verilator --binary --timing --assert -j 0 \
   --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style ${VERILATOR_EXTRA:-} \

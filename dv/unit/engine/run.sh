@@ -1,0 +1,41 @@
+#!/usr/bin/env bash
+# Build and run the engine unit testbench for one FEATURES and DEPTH.
+# Usage: run.sh FEATURES DEPTH [SEED], from the repository root.
+set -euo pipefail
+
+features=${1:?FEATURES}
+depth=${2:?DEPTH}
+seed=${3:-1}
+out=${UNIT_OUT:-build/unit}/engine_tb_f${features}_d${depth}
+
+rtl=(
+  rtl/etn_pkg.sv
+  rtl/etn_time_if.sv
+  rtl/etn_bin_if.sv
+  rtl/etn_bank_if.sv
+  rtl/etn_load_if.sv
+  rtl/etn_ram_sp.sv
+  rtl/etn_clock_gate.sv
+  dv/macros/*.sv
+  rtl/etn_bin_select.sv
+  rtl/etn_tree_level.sv
+  rtl/etn_engine.sv
+  rtl/etn_bin_bank.sv
+  rtl/sva/etn_bin_bank_sva.sv
+  rtl/sva/etn_engine_sva.sv
+  dv/unit/engine/etn_engine_tb.sv
+)
+
+mkdir -p "$(dirname "${out}")"
+verilator --binary --timing --assert -j 0 \
+  --x-initial unique --x-assign unique \
+  -Wno-fatal -Wno-lint -Wno-style ${VERILATOR_EXTRA:-} \
+  --top-module etn_engine_tb -GFEATURES="${features}" -GDEPTH="${depth}" \
+  --Mdir "${out}" -o etn_engine_tb "${rtl[@]}" >"${out}.build.log" 2>&1 || {
+  cat "${out}.build.log"
+  echo "FAIL FEATURES=${features} DEPTH=${depth}: build"
+  exit 1
+}
+
+"${out}/etn_engine_tb" +verilator+rand+reset+2 +verilator+seed+"${seed}" +seed="${seed}" | tee "${out}.log"
+grep -q "^PASS" "${out}.log"

@@ -1,0 +1,40 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_units.sh : unit testbenches of the binning lane and the tree engine
+# =============================================================================
+# Usage: run_units.sh OUTDIR SEED, from the repository root.
+set -uo pipefail
+
+export UNIT_OUT=${1:?OUTDIR}
+seed=${2:?SEED}
+mkdir -p "${UNIT_OUT}"
+
+passed=0
+failed=0
+
+run() {
+  local name=$1
+  shift
+  if "$@" >"${UNIT_OUT}/${name}.out" 2>&1; then
+    echo "PASS ${name}"
+    passed=$((passed + 1))
+  else
+    echo "FAIL ${name} (log ${UNIT_OUT}/${name}.out)"
+    tail -20 "${UNIT_OUT}/${name}.out"
+    failed=$((failed + 1))
+  fi
+}
+
+# Binning lane
+for features in 16 40 64; do
+  run "bin_lane_f${features}" bash dv/unit/bin_lane/run.sh "${features}" "${seed}"
+done
+
+# Tree engine
+for config in "16 4" "64 6" "64 8" "32 5"; do
+  set -- ${config}
+  run "engine_f$1_d$2" bash dv/unit/engine/run.sh "$1" "$2" "${seed}"
+done
+
+echo "${passed} passed, ${failed} failed"
+[ "${failed}" -eq 0 ]

@@ -1,0 +1,103 @@
+// =============================================================================
+// etn_engine.sv : tree engine, one level of every tree a cycle
+// =============================================================================
+
+module etn_engine
+  import etn_pkg::*;
+#(
+    parameter int FEATURES  = DEF_FEATURES,
+    parameter int DEPTH     = DEF_DEPTH,
+    parameter int ENGINE_ID = 0
+) (
+    input  logic                        clk,
+           etn_bank_if.dst              bank,
+           etn_load_if.dst              load,
+    output logic           [LEAF_W-1:0] leaf
+);
+
+  localparam logic Group = 1'(ENGINE_ID / ENGINE_GROUP);
+  localparam int Lane = ENGINE_ID % ENGINE_GROUP;
+  localparam int LeafAddrW = SLOT_W + DEPTH;
+
+  // ---------------------------------------------------------------------------
+  // Table writes
+  // ---------------------------------------------------------------------------
+  logic              load_mine;
+  logic [ DEPTH-1:0] node_we;
+  logic              leaf_we;
+  logic [NODE_W-1:0] node_data;
+  logic [LEAF_W-1:0] leaf_data;
+
+  assign load_mine = load.we && (load.group == Group);
+  assign leaf_we   = load_mine && (load.section == SEC_LEAF);
+  assign node_data = load.data[LEAF_W*Lane+:NODE_W];
+  assign leaf_data = load.data[LEAF_W*Lane+:LEAF_W];
+
+  for (genvar l = 0; l < DEPTH; l++) begin : g_node_we
+    localparam logic [2:0] Index = 3'(l);
+    assign node_we[l] = load_mine && (load.section == SEC_NODE) && (load.index == Index);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Levels
+  // ---------------------------------------------------------------------------
+  for (genvar l = 0; l < DEPTH; l++) begin : g_level
+    localparam int PathW = (l > 0) ? l : 1;
+
+    logic              read;
+    logic [SLOT_W-1:0] slot;
+    logic [ PathW-1:0] path;
+    logic [       l:0] path_next;
+
+    if (l == 0) begin : g_root
+      assign read = bank.start_valid;
+      assign slot = bank.start_slot;
+      assign path = 1'b0;
+    end else begin : g_inner
+      assign read = bank.level_valid[l-1];
+      assign slot = bank.level_slot[l-1];
+      assign path = g_level[l-1].path_next;
+    end
+
+    etn_tree_level #(
+        .FEATURES(FEATURES),
+        .LEVEL   (l)
+    ) u_level (
+        .clk       (clk),
+        .read      (read),
+        .slot      (slot),
+        .path      (path),
+        .bin_values(bank.level_bins[l]),
+        .path_next (path_next),
+        .load_we   (node_we[l]),
+        .load_row  (load.row[SLOT_W+l-1:0]),
+        .load_data (node_data)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Leaf table
+  // ---------------------------------------------------------------------------
+  logic [LeafAddrW-1:0] leaf_addr;
+  logic [   LEAF_W-1:0] leaf_rdata;
+
+  assign leaf_addr = leaf_we ? load.row[LeafAddrW-1:0]
+                             : {bank.level_slot[DEPTH-1], g_level[DEPTH-1].path_next};
+
+  etn_ram_sp #(
+      .WORDS(SLOTS << DEPTH),
+      .WIDTH(LEAF_W)
+  ) u_leaves (
+      .clk  (clk),
+      .ce   (bank.level_valid[DEPTH-1] || leaf_we),
+      .we   (leaf_we),
+      .addr (leaf_addr),
+      .wdata(leaf_data),
+      .rdata(leaf_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    leaf <= leaf_rdata;
+  end
+
+endmodule : etn_engine
