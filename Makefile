@@ -3,7 +3,7 @@
 # =============================================================================
 
 SEED     ?= 11
-PYTHON   ?= python3
+export PYTHON ?= python3
 BUILD    ?= build
 JOBS     ?= $(shell nproc)
 export TMPDIR ?= /tmp

@@ -3,7 +3,6 @@
 // =============================================================================
 
 module etn_fifo_sva #(
-    parameter  int WIDTH  = 8,
     parameter  int DEPTH  = 4,
     localparam int CountW = $clog2(DEPTH + 1)
 ) (
