@@ -12,10 +12,32 @@ mkdir -p "${UNIT_OUT}"
 passed=0
 failed=0
 
-run() {
+names=()
+pids=()
+
+# Runs go side by side, and each is waited for by its own id
+start() {
   local name=$1
   shift
-  if "$@" >"${UNIT_OUT}/${name}.out" 2>&1; then
+  "$@" >"${UNIT_OUT}/${name}.out" 2>&1 &
+  names+=("${name}")
+  pids+=($!)
+}
+
+# Binning lane
+for features in 16 40 64; do
+  start "bin_lane_f${features}" bash dv/unit/bin_lane/run.sh "${features}" "${seed}"
+done
+
+# Tree engine
+for config in "16 4" "32 5" "64 6" "64 8"; do
+  set -- ${config}
+  start "engine_f$1_d$2" bash dv/unit/engine/run.sh "$1" "$2" "${seed}"
+done
+
+for index in "${!pids[@]}"; do
+  name=${names[${index}]}
+  if wait "${pids[${index}]}"; then
     echo "PASS ${name}"
     passed=$((passed + 1))
   else
@@ -23,17 +45,6 @@ run() {
     tail -20 "${UNIT_OUT}/${name}.out"
     failed=$((failed + 1))
   fi
-}
-
-# Binning lane
-for features in 16 40 64; do
-  run "bin_lane_f${features}" bash dv/unit/bin_lane/run.sh "${features}" "${seed}"
-done
-
-# Tree engine
-for config in "16 4" "64 6" "64 8" "32 5"; do
-  set -- ${config}
-  run "engine_f$1_d$2" bash dv/unit/engine/run.sh "$1" "$2" "${seed}"
 done
 
 echo "${passed} passed, ${failed} failed"

@@ -22,7 +22,7 @@ rtl=(
 )
 
 mkdir -p "$(dirname "${out}")"
-verilator --binary --timing --assert -j 0 \
+verilator --binary --timing --assert -j 2 \
   --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style ${VERILATOR_EXTRA:-} \
   --top-module etn_bin_lane_tb -GFEATURES="${features}" -GSEED="${seed}" \

@@ -1,0 +1,154 @@
+.. ============================================================================
+.. design_review.rst : design review findings and their coverage
+.. ============================================================================
+
+==============================
+Etna-BDT design review record
+==============================
+
+1. Findings
+===========
+
+The architecture was reviewed before design work by working concrete cases
+through it. Every finding below was shown with a failing case, and the plan was
+changed as stated. The last column names the test or run that covers each fix
+in this repository, or says that none does yet.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 8 30 28 28
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix, or reason for none
+     - Covered by
+   * - DR-1
+     - high
+     - Full-mode spy with lines entering the buffer whole: features pass at
+       cycles 10 to 17 and the word at 90, so a 64-beat buffer fills with 7
+       waiting lines and every frame truncates with an idle memory.
+     - 256-beat spy buffer, a 9-beat line slot reserved when the features
+       pass, the word beat filled in at release, bursts only for complete
+       lines.
+     - Not covered. The spy is not built.
+   * - DR-2
+     - high
+     - Playback at 400 ns read latency with a 16-line buffer and one line per
+       read loses about one crossing in ten.
+     - 32-line playback buffer, two contiguous lines per 16-beat read, strided
+       frames specified to 375 ns.
+     - Not covered. Playback is not built.
+   * - DR-3
+     - high
+     - Playback disabled with reads in flight and enabled again with a new
+       base plays the old lines as the new frame's first lines, and enabling
+       switched the source before any line had arrived.
+     - Disable stops issuing and drains every read before a new enable. The
+       source switches at a crossing boundary once 24 lines are buffered.
+     - Not covered. Playback is not built.
+   * - DR-4
+     - high
+     - RUN set before the first orbit marker left the timebase unaligned, and
+       aligning with RUN clear moved the phase under crossings in flight.
+     - The first marker after reset locks phase and BX and restarts the path.
+       No word before lock. After lock the phase never moves and BX is a label.
+     - Top-level tests ``orbit_lock``, ``orbit_bx``, ``orbit_phase`` and
+       ``orbit_missing``.
+   * - DR-5
+     - high
+     - Spy write responses 400 ns late: frames reported done before their
+       bursts were acknowledged, and an error was flagged on the wrong frame.
+     - Each burst carries its frame number in an in-order queue beside the
+       write response channel. Status is set when the last response returns.
+     - Not covered. The spy is not built.
+   * - DR-6
+     - high
+     - 96 bin muxes of 64:1 x 7 bits as mux trees cost about 42,000 cells on
+       ASAP7, so the build lands near 70,000 against 60,000.
+     - One-hot decode plus AND-OR per bin select. Predecoded selects in the
+       node RAMs remain as the next step.
+     - ``make synth`` figure in the README.
+   * - DR-7
+     - medium
+     - Four base scores, four thresholds and the slot class map are 164 bits
+       and do not fit one 128-bit constants word.
+     - Two constants words, counted in the length and the CRC.
+     - tools/test_tools.py and every top-level load.
+   * - DR-8
+     - medium
+     - A 4-class ensemble of 40 trees per class needs 12 slots at one class
+       per slot, against 10.
+     - Each class is grown with a tree quota of whole slots, and the image
+       carries the slot class map.
+     - Trainer and ``ort_check`` on the default model.
+   * - DR-9
+     - medium
+     - With 4 engines and DEPTH 4 the word is ready near cycle 48 and waits 42
+       cycles, so a four-word sequencer overflows.
+     - The sequencer holds six words.
+     - Top-level tests ``build_f64_e4_d4_c4`` and ``build_f16_e4_d4_c1``,
+       sequencer checker.
+   * - DR-10
+     - medium
+     - A glitch SOF at phase 8 after a complete event overwrote the first beats
+       of the good event.
+     - Once the window's event has taken the slot, or an SOF can no longer end
+       by phase 9, the beats are dropped and counted as an extra event. An SOF
+       inside an open event closes it short.
+     - Top-level test ``ops`` (every framing op, ``extra`` and ``sofopen``
+       among them) and ``ops_f16_e4_d4_c1``.
+   * - DR-11
+     - medium
+     - Playback enabled in the middle of a full-mode spy frame left stale
+       feature beats under a clean frame status.
+     - Spy mode, enable and park changes and the playback switch take effect at
+       the next spy frame start, and the frame status records the mode.
+     - Not covered. The spy and playback are not built.
+   * - DR-12
+     - medium
+     - A crossing captured as invalid replays as valid all-zero features, so
+       its replayed word can differ.
+     - No fix. The playback budget of 8+1 beats per crossing leaves no room to
+       read the word beat, so playback replays features only, as specified.
+     - Not covered. Playback is not built.
+
+2. Second review
+================
+
+A second reading of the plan against the requirements found the cases below.
+Nothing was run for them at the time of the reading.
+
+.. list-table:: Second review findings
+   :header-rows: 1
+   :widths: 6 8 30 28 28
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix, or reason for none
+     - Covered by
+   * - DR-13
+     - high
+     - Spy armed in full mode before the first orbit marker reserves lines for
+       crossings that lock later drops. Their words never come, so the buffer
+       fills with lines that never complete, or old features are stored with
+       another crossing's word.
+     - The spy opens frames and reserves lines only for crossings at or after
+       the lock crossing (specification, spy section).
+     - Not covered. The spy is not built.
+   * - DR-14
+     - high
+     - A long write stall fills the spy buffer, and the next frame cannot admit
+       its first line. A frame with no line has no burst and no queue entry,
+       so it never completes, and later frames wait behind it.
+     - A frame whose first line cannot be reserved is not opened. Its store is
+       kept for the next frame, SPY_SKIPPED counts it and SPY_ERR is raised.
+     - Not covered. The spy is not built.
+   * - DR-15
+     - medium
+     - Two parts of the plan gave different rules for a phase-0 orbit marker at
+       an unexpected BX, so crossing ids differed between the readings.
+     - One rule, whatever RUN is: a phase-0 marker at an unexpected BX is
+       counted, flagged and reloads BX. An off-phase marker changes no counter.
+     - Top-level test ``orbit_bx``.
