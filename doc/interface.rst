@@ -143,6 +143,8 @@ none at a crossing that wraps          BX wraps as usual, ERR_ORBIT counted, wor
 ====================================== ==============================================
 
 A crossing with more than one of these events counts and interrupts once.
+Input and orbit errors reach their counters and IRQ_STATUS within two cycles
+of the beat or marker cycle that decides them.
 STATUS.LOCKED shows the lock. RUN and lock are independent.
 
 4. Event input
@@ -414,7 +416,7 @@ LOAD_DONE enabled ``irq`` rises in the first cycle MODEL_OK reads set.
 ----------
 
 The load ends with an error for the causes in the following table. The first
-cause is recorded.
+cause is recorded. On word 0 the header is checked before the length.
 
 ======= ===== =====================================================
 Cause   Code  Condition
@@ -471,9 +473,11 @@ is accepted, its acceptance cycle. A read returns the register value at the
 start of the cycle in which its AR is accepted, so a read and a write of the
 same register accepted in the same cycle return the old value.
 
-Byte lanes with WSTRB low are not written. Writes to read-only registers are
-ignored with OKAY. Reads and writes of offsets outside the map return SLVERR,
-with RDATA zero, and change nothing.
+Byte lanes with WSTRB low are not written. A write to an RC counter, to
+PRESCALEc or to RATE_WINDOW clears the counter, resets the prescale count or
+starts a new window whatever its strobes. Address bits 1 and 0 are ignored.
+Writes to read-only registers are ignored with OKAY. Reads and writes of
+offsets outside the map return SLVERR, with RDATA zero, and change nothing.
 
 10.2 Map
 --------
@@ -616,6 +620,8 @@ LOAD and ABORT in one write                     ABORT only
 RUN write                                       applies to crossings whose
                                                 cycle 0 follows the write
 ORBIT_LEN write                                 used from the next phase 0
+RATE_WINDOW write and a released word, same     word not counted in the new
+cycle                                           window
 read and write of one register, same cycle      read returns the old value
 SPY_*, PLAY_* write during an active frame      applies at the next frame start
 =============================================== ===============================
