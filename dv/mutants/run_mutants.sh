@@ -1,0 +1,289 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_mutants.sh : runs each planted fault on its own copy
+# =============================================================================
+#
+# Usage: dv/mutants/run_mutants.sh [OUTDIR] [ID ...]
+# OUTDIR defaults to build/mutants. MUTANT_JOBS (4), SEED (11) and
+# MUTANT_TIMEOUT (900 s for each build or run) may be set.
+
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+
+out=${1:-build/mutants}
+shift || true
+selected=("$@")
+jobs=${MUTANT_JOBS:-4}
+seed=${SEED:-11}
+limit=${MUTANT_TIMEOUT:-900}
+table=dv/mutants/mutants.tsv
+start_time=$SECONDS
+
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+
+# -----------------------------------------------------------------------------
+# Table
+# -----------------------------------------------------------------------------
+ids=()
+declare -A file_of line_of old_of new_of class_of test_of waiver_of
+unparsed=()
+if [[ ! -f $table ]]; then
+  echo "run_mutants.sh: $table not found"
+  echo "0 passed, 0 failed"
+  exit 1
+fi
+while IFS= read -r row; do
+  [[ -z $row || $row == \#* ]] && continue
+  IFS=$'\t' read -r -a fields <<< "$row"
+  if [[ ${#fields[@]} -ne 8 || ! ${fields[2]} =~ ^[0-9]+$ ]]; then
+    unparsed+=("${row%%$'\t'*}")
+    continue
+  fi
+  id=${fields[0]}
+  if [[ ${#selected[@]} -gt 0 ]] && ! printf '%s\n' "${selected[@]}" | grep -qxF "$id"; then
+    continue
+  fi
+  ids+=("$id")
+  file_of[$id]=${fields[1]}
+  line_of[$id]=${fields[2]}
+  old_of[$id]=${fields[3]}
+  new_of[$id]=${fields[4]}
+  class_of[$id]=${fields[5]}
+  test_of[$id]=${fields[6]}
+  waiver_of[$id]=${fields[7]}
+done < "$table"
+
+for id in "${selected[@]}"; do
+  [[ -n ${file_of[$id]:-} ]] || unparsed+=("$id")
+done
+
+waivers=$(grep -v '^#' "$table" | awk -F'\t' 'NF == 8 && $8 != "-"' | wc -l)
+if [[ $waivers -gt 2 ]]; then
+  echo "run_mutants.sh: $waivers waived rows, at most 2 are allowed"
+  echo "0 passed, 0 failed"
+  exit 1
+fi
+
+# -----------------------------------------------------------------------------
+# Snapshot of the tree
+# -----------------------------------------------------------------------------
+# Every copy is taken from one snapshot, so the baselines and the faults see
+# the same sources even while the work tree changes.
+rm -rf "$out/tree"
+mkdir -p "$out/tree"
+cp -r rtl dv include tools "$out/tree/"
+
+tests=()
+for id in "${ids[@]}"; do
+  printf '%s\n' "${tests[@]}" | grep -qxF "${test_of[$id]}" || tests+=("${test_of[$id]}")
+done
+
+if printf '%s\n' "${tests[@]}" | grep -qF '{build}'; then
+  echo "generating cases"
+  if ! (cd "$out/tree" && bash tools/gen_cases.sh "$out/cases") > "$out/cases.log" 2>&1; then
+    echo "run_mutants.sh: case generation failed (see $out/cases.log)"
+    echo "0 passed, 0 failed"
+    exit 1
+  fi
+fi
+
+# -----------------------------------------------------------------------------
+# One test in one copy
+# -----------------------------------------------------------------------------
+# Writes "pass", "fail", "no build", "time-out" or "error" and a detail line
+# to DIR/verdict.
+verdict() {
+  printf '%s\t%s\n' "$2" "$3" > "$1/verdict"
+  echo "$((SECONDS - job_start))" > "$1/seconds"
+}
+
+run_test() {
+  local dir=$1 test=$2 log=$1/test.log status
+  local -a words
+  read -r -a words <<< "$test"
+
+  case ${words[0]} in
+    unit)
+      local script=dv/unit/${words[1]}/run.sh
+      if [[ ! -f $dir/$script ]]; then
+        verdict "$dir" error "$script not found"
+        return
+      fi
+      mkdir -p "$dir/build/event" "$dir/build/engine" "$dir/unit"
+      # The unit model is compiled without optimisation to keep the build
+      # short, because its run is only a few hundred cycles.
+      (cd "$dir" && UNIT_OUT="$dir/unit" \
+        VERILATOR_EXTRA="-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0" \
+        timeout "$limit" bash "$script" "${words[@]:2}" "$seed") > "$log" 2>&1
+      status=$?
+      if [[ $status -eq 124 ]]; then
+        verdict "$dir" time-out "after $limit s"
+      elif grep -qE '^FAIL .*: build$' "$log"; then
+        verdict "$dir" "no build" "$(grep -m 1 -E '%Error' "$log")"
+      elif [[ $status -eq 0 ]] && grep -q '^PASS' "$log"; then
+        verdict "$dir" pass "$(grep -m 1 '^PASS' "$log")"
+      else
+        verdict "$dir" fail "$(grep -m 1 -E 'FAIL|Error|Assertion|%Fatal' "$log" || echo "exit status $status")"
+      fi
+      ;;
+
+    list | sim)
+      local build=${words[1]} arguments
+      if [[ ${words[0]} == list ]]; then
+        local entry
+        entry=$(awk -v name="${words[2]}" '$1 == name' "$dir/dv/tests/tests.txt")
+        read -r -a words <<< "$entry"
+        if [[ -z $entry || ${words[1]} != "$build" ]]; then
+          verdict "$dir" error "no line ${test#list $build } at $build in tests.txt"
+          return
+        fi
+        arguments=$(sed -E 's/^[^ ]+ +[^ ]+ +[^ ]+ +//' <<< "$entry")
+      else
+        arguments=${test#sim $build }
+      fi
+      arguments=${arguments//\{build\}/$out}
+
+      (cd "$dir" && timeout "$limit" bash dv/tests/build_sim.sh "$dir/build" "$build") > "$dir/build.log" 2>&1
+      status=$?
+      if [[ $status -eq 124 ]]; then
+        verdict "$dir" time-out "build after $limit s"
+        return
+      elif [[ $status -ne 0 ]]; then
+        verdict "$dir" "no build" "$(grep -m 1 -E '%Error|error:' "$dir/build.log")"
+        return
+      fi
+
+      # shellcheck disable=SC2086
+      (cd "$dir" && timeout "$limit" "$dir/build/sim_$build/etna_sim" $arguments --check --seed "$seed" \
+        +verilator+rand+reset+2 +verilator+seed+"$seed") > "$log" 2>&1
+      status=$?
+      if [[ $status -eq 124 ]]; then
+        verdict "$dir" time-out "run after $limit s"
+      elif [[ $status -eq 2 ]] && grep -q '^usage' "$log"; then
+        verdict "$dir" error "$(grep -m 1 '^etna_sim:' "$log")"
+      elif [[ $status -eq 0 ]] && grep -qE '^etna_sim .*: PASS' "$log"; then
+        verdict "$dir" pass "$(grep -E '^etna_sim ' "$log" | tail -1)"
+      elif [[ $status -gt 128 ]]; then
+        verdict "$dir" fail "simulator ended by signal $((status - 128))"
+      else
+        verdict "$dir" fail "$(grep -m 1 -E '^FAIL' "$log" || echo "exit status $status")"
+      fi
+      ;;
+
+    *)
+      verdict "$dir" error "unknown test kind '${words[0]}'"
+      ;;
+  esac
+}
+
+# -----------------------------------------------------------------------------
+# Baseline and fault jobs
+# -----------------------------------------------------------------------------
+baseline() {
+  local dir=$out/baseline_$1 job_start=$SECONDS
+  rm -rf "$dir"
+  cp -r "$out/tree" "$dir"
+  run_test "$dir" "$2"
+}
+
+mutant() {
+  local id=$1 dir=$out/$1 job_start=$SECONDS
+  rm -rf "$dir"
+  cp -r "$out/tree" "$dir"
+  local where
+  where=$(python3 -c 'import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+try:
+    lines = open(path).read().split("\n")
+except OSError:
+    print("file not found")
+    sys.exit(1)
+if number > len(lines) or lines[number - 1] != old:
+    moved = [str(index + 1) for index, text in enumerate(lines) if text == old]
+    print("text now at line " + ", ".join(moved) if moved else "text not in file")
+    sys.exit(1)
+lines[number - 1] = new
+open(path, "w").write("\n".join(lines))' "$dir/${file_of[$id]}" "${line_of[$id]}" "${old_of[$id]}" "${new_of[$id]}")
+  if [[ $? -ne 0 ]]; then
+    verdict "$dir" "line gone" "$where"
+    return
+  fi
+  run_test "$dir" "${test_of[$id]}"
+}
+
+running=0
+launch() {
+  if [[ $running -ge $jobs ]]; then
+    wait -n
+    running=$((running - 1))
+  fi
+  "$@" &
+  running=$((running + 1))
+}
+
+for index in "${!tests[@]}"; do
+  launch baseline "$index" "${tests[$index]}"
+done
+for id in "${ids[@]}"; do
+  launch mutant "$id"
+done
+wait
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+declare -A baseline_of
+for index in "${!tests[@]}"; do
+  result=$(cut -f1 "$out/baseline_$index/verdict" 2>/dev/null || echo error)
+  baseline_of[${tests[$index]}]=$result
+  if [[ $result != pass ]]; then
+    echo "baseline ${tests[$index]}: $result, $(cut -f2 "$out/baseline_$index/verdict" 2>/dev/null)"
+  fi
+done
+
+killed=0
+survived=0
+waived=0
+not_run=0
+for id in "${ids[@]}"; do
+  result=$(cut -f1 "$out/$id/verdict" 2>/dev/null || echo error)
+  detail=$(cut -f2- "$out/$id/verdict" 2>/dev/null || echo "no verdict written")
+  case $result in
+    fail) result=killed ;;
+    pass) result=survived ;;
+  esac
+  if [[ ($result == killed || $result == survived) && ${baseline_of[${test_of[$id]}]} != pass ]]; then
+    detail="baseline of ${test_of[$id]} did not pass"
+    result="no baseline"
+  fi
+  case $result in
+    killed) killed=$((killed + 1)) ;;
+    survived)
+      if [[ ${waiver_of[$id]} != - ]]; then
+        result=waived
+        detail=${waiver_of[$id]}
+        waived=$((waived + 1))
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
+    *) not_run=$((not_run + 1)) ;;
+  esac
+  seconds=$(cat "$out/$id/seconds" 2>/dev/null || echo 0)
+  printf '%-4s %-11s %-8s %-28s %-40s %4ss  %s\n' "$id" "$result" "${class_of[$id]}" \
+    "${file_of[$id]#rtl/}:${line_of[$id]}" "${test_of[$id]}" "$seconds" "${detail:0:100}"
+done
+
+for id in "${unparsed[@]}"; do
+  echo "$id  unparsed row or unknown id"
+  not_run=$((not_run + 1))
+done
+
+echo "run time $((SECONDS - start_time)) s, seed $seed"
+[[ $waived -gt 0 ]] && echo "$waived survived and waived as equivalent"
+[[ $not_run -gt 0 ]] && echo "$not_run not run (line gone, no build, time-out, no baseline or error)"
+echo "$killed passed, $survived failed"
+[[ $survived -eq 0 && $not_run -eq 0 ]]
