@@ -22,7 +22,8 @@ params_of = $$(echo $(1) | sed -E 's/F([0-9]+)_E([0-9]+)_D([0-9]+)_C([0-9]+)/-GF
 ASAP7_LIB    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 MACRO_NAMES  := $(notdir $(basename $(shell cat $(MACRO_F))))
 MACRO_LIBS   := $(foreach m,$(MACRO_NAMES),$(ASAP7_LIB)/$(m).lib)
-ICG_LIB      := $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
+CELL_LIBS    := $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
+                $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz
 ELAB_BUILDS  := F64_E16_D6_C4 F16_E4_D4_C1
 
 .PHONY: all lint lint-verilator lint-slang elab test cases unit sim ort synth mutants clean
@@ -54,14 +55,15 @@ lint-slang:
 # Elaboration checks in Yosys
 # =============================================================================
 # Latches, loops, undriven and multiply driven nets stop the run. The clock
-# gate is the library cell under SYNTHESIS, so no latch is intended anywhere.
+# gate and the AND-OR wrapper are library cells under SYNTHESIS, so no latch
+# is intended anywhere.
 elab:
 	@mkdir -p $(BUILD)/elab
 	@set -e; test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }; \
 	for b in $(ELAB_BUILDS); do \
 	  echo "yosys elab $$b"; \
 	  yosys -q -l $(BUILD)/elab/$$b.log -p " \
-	    read_liberty -lib $(MACRO_LIBS) $(ICG_LIB); \
+	    read_liberty -lib $(MACRO_LIBS) $(CELL_LIBS); \
 	    read_slang -DSYNTHESIS --top etn_top $(call params_of,$$b) -f $(RTL_F); \
 	    hierarchy -check -top etn_top; \
 	    proc; \
@@ -97,13 +99,20 @@ ort:
 # =============================================================================
 SYN_WORK ?= $(abspath $(BUILD)/syn)
 
+SYN_ARGS  = DESIGN_CONFIG=$(abspath syn/config.mk) ETN_ROOT=$(CURDIR) \
+            ETN_FEATURES=64 ETN_ENGINES=16 ETN_DEPTH=6 ETN_CLASSES=4 \
+            WORK_HOME=$(SYN_WORK)
+
 synth:
 	@mkdir -p $(SYN_WORK)
-	cd $(SYN_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath syn/config.mk) ETN_ROOT=$(CURDIR) \
-	  ETN_FEATURES=64 ETN_ENGINES=16 ETN_DEPTH=6 ETN_CLASSES=4 \
-	  NUM_CORES=$(JOBS) WORK_HOME=$(SYN_WORK) synth
+	cd $(SYN_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile $(SYN_ARGS) NUM_CORES=$(JOBS) synth
 	$(PYTHON) syn/report.py --work $(SYN_WORK) --root .
+	@libs="$$(cd $(SYN_WORK) && $(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  $(SYN_ARGS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+	ETN_LIBS="$$libs" ETN_SDC=$(abspath syn/constraint.sdc) \
+	ETN_NETLIST=$(SYN_WORK)/results/asap7/etn_top/base/1_2_yosys.v \
+	sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_WORK)/sta.log 2>&1; \
+	status=$$?; grep -v '^Warning' $(SYN_WORK)/sta.log; exit $$status
 
 # =============================================================================
 # Mutants

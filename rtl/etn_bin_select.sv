@@ -15,10 +15,10 @@ module etn_bin_select
   localparam int LaneW = $clog2(LANES);
   localparam int BeatW = FIDX_W - LaneW;
   localparam int Beats = beats_of(FEATURES);
+  localparam int Groups = FEATURES / 3;
 
-  logic [Beats-1:0]            beat_hot;
-  logic [LANES-1:0]            lane_hot;
-  logic [Beats-1:0][BIN_W-1:0] beat_bin;
+  logic [Beats-1:0] beat_hot;
+  logic [LANES-1:0] lane_hot;
 
   // Index decode, beat and lane
   for (genvar k = 0; k < Beats; k++) begin : g_beat_hot
@@ -31,18 +31,32 @@ module etn_bin_select
     assign lane_hot[i] = (index[LaneW-1:0] == Code);
   end
 
-  // AND-OR of the bins, lane within each beat and then beat. ASAP7 has no
-  // MUX2 cell, and this split maps smaller than a single 64-way AND-OR.
-  // An index at or above FEATURES selects no beat and reads 0.
-  always_comb begin
-    bin = '0;
-    for (int k = 0; k < Beats; k++) begin
-      beat_bin[k] = '0;
-      for (int i = 0; i < LANES; i++) begin
-        beat_bin[k] = beat_bin[k] | (bin_values[(k*LANES+i)*BIN_W+:BIN_W] & {BIN_W{lane_hot[i]}});
-      end
-      bin = bin | (beat_bin[k] & {BIN_W{beat_hot[k]}});
+  localparam int Rest = FEATURES - 3 * Groups;
+  localparam int Parts = Groups + Rest;
+
+  // AND-OR per bin bit, three features per cell. Feature f is picked by its
+  // beat line and its lane line, so an index at or above FEATURES reads 0.
+  for (genvar b = 0; b < BIN_W; b++) begin : g_bit
+    logic [Parts-1:0] part;
+
+    for (genvar g = 0; g < Groups; g++) begin : g_group
+      localparam int F0 = 3 * g;
+      localparam int F1 = 3 * g + 1;
+      localparam int F2 = 3 * g + 2;
+      etn_and_or3 u_and_or (
+          .term_a({beat_hot[F0/LANES], lane_hot[F0%LANES], bin_values[F0*BIN_W+b]}),
+          .term_b({beat_hot[F1/LANES], lane_hot[F1%LANES], bin_values[F1*BIN_W+b]}),
+          .term_c({beat_hot[F2/LANES], lane_hot[F2%LANES], bin_values[F2*BIN_W+b]}),
+          .out   (part[g])
+      );
     end
+
+    for (genvar r = 0; r < Rest; r++) begin : g_rest
+      localparam int F = 3 * Groups + r;
+      assign part[Groups+r] = beat_hot[F/LANES] & lane_hot[F%LANES] & bin_values[F*BIN_W+b];
+    end
+
+    assign bin[b] = |part;
   end
 
 endmodule : etn_bin_select

@@ -19,6 +19,7 @@ rtl/etn_event_in.sv
 rtl/etn_bin_lane.sv
 rtl/etn_binning.sv
 rtl/etn_bin_bank.sv
+rtl/etn_and_or3.sv
 rtl/etn_bin_select.sv
 rtl/etn_tree_level.sv
 rtl/etn_engine.sv

@@ -17,6 +17,7 @@ rtl=(
   rtl/etn_ram_sp.sv
   rtl/etn_clock_gate.sv
   dv/macros/*.sv
+  rtl/etn_and_or3.sv
   rtl/etn_bin_select.sv
   rtl/etn_tree_level.sv
   rtl/etn_engine.sv
