@@ -10,6 +10,12 @@ export ETN_ROOT        ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
 export VERILOG_FILES    = $(addprefix $(ETN_ROOT)/,$(shell grep -v '^\s*\#' $(ETN_ROOT)/rtl/etn_top.f | grep -v '^\s*$$'))
 export VERILOG_INCLUDE_DIRS = $(ETN_ROOT)/rtl
 export VERILOG_DEFINES  = -DSYNTHESIS
+
+# Build size, the shipped build unless overridden
+export ETN_FEATURES    ?= 64
+export ETN_ENGINES     ?= 16
+export ETN_DEPTH       ?= 6
+export ETN_CLASSES     ?= 4
 export VERILOG_TOP_PARAMS = FEATURES $(ETN_FEATURES) ENGINES $(ETN_ENGINES) DEPTH $(ETN_DEPTH) CLASSES $(ETN_CLASSES)
 export SDC_FILE         = $(ETN_ROOT)/syn/constraint.sdc
 
