@@ -106,6 +106,7 @@ void AxiMem::reset() {
   rvalid_ = bvalid_ = false;
   ar_pending_ = aw_pending_ = w_pending_ = false;
   out_of_reset_ = false;
+  stray_write_ = false;
 }
 
 // ---------------------------------------------------------------------------
@@ -159,10 +160,6 @@ void AxiMem::drive(AxiManagerIn& pins, uint64_t cycle) {
 void AxiMem::check_read_request(const AxiManagerOut& pins, uint64_t cycle) {
   uint32_t bytes = (pins.arlen + 1) * kBeat;
   if (pins.arlen > kMaxLen) report_(cycle, "AXI read: ARLEN " + std::to_string(pins.arlen) + " above 15");
-  if (pins.arsize != kSize16) report_(cycle, "AXI read: ARSIZE " + std::to_string(pins.arsize) + ", not 4");
-  if (pins.arburst != kBurstIncr) report_(cycle, "AXI read: ARBURST not INCR");
-  if (pins.arcache != kCacheMod) report_(cycle, "AXI read: ARCACHE " + hex(pins.arcache) + ", not 0x3");
-  if (pins.arprot != 0) report_(cycle, "AXI read: ARPROT " + hex(pins.arprot) + ", not 0");
   if (pins.araddr % kBeat) report_(cycle, "AXI read: ARADDR " + hex(pins.araddr) + " not 16-byte aligned");
   if ((pins.araddr % kPage) + bytes > kPage)
     report_(cycle, "AXI read: burst at " + hex(pins.araddr) + " of " + std::to_string(pins.arlen + 1) +
@@ -191,14 +188,34 @@ void AxiMem::check_read_request(const AxiManagerOut& pins, uint64_t cycle) {
 void AxiMem::check_write_request(const AxiManagerOut& pins, uint64_t cycle) {
   uint32_t bytes = (pins.awlen + 1) * kBeat;
   if (pins.awlen > kMaxLen) report_(cycle, "AXI write: AWLEN " + std::to_string(pins.awlen) + " above 15");
-  if (pins.awsize != kSize16) report_(cycle, "AXI write: AWSIZE not 4");
-  if (pins.awburst != kBurstIncr) report_(cycle, "AXI write: AWBURST not INCR");
-  if (pins.awcache != kCacheMod) report_(cycle, "AXI write: AWCACHE not 0x3");
-  if (pins.awprot != 0) report_(cycle, "AXI write: AWPROT not 0");
   if (pins.awid != kIdSpy) report_(cycle, "AXI write: AWID " + std::to_string(pins.awid) + ", not 2");
   if (pins.awaddr % kBeat) report_(cycle, "AXI write: AWADDR " + hex(pins.awaddr) + " not aligned");
   if ((pins.awaddr % kPage) + bytes > kPage)
     report_(cycle, "AXI write: burst at " + hex(pins.awaddr) + " crosses 4 KB");
+}
+
+// The port drives fixed AxSIZE, AxBURST, AxCACHE and AxPROT values, so they
+// are checked in every cycle out of reset and not only while valid. A fault
+// is reported once for each field and run, to keep the log readable.
+void AxiMem::check_attributes(const AxiManagerOut& pins, uint64_t cycle) {
+  const struct {
+    const char* name;
+    uint32_t seen;
+    uint32_t expected;
+  } fields[] = {
+      {"ARSIZE",  pins.arsize,  kSize16},   {"ARBURST", pins.arburst, kBurstIncr},
+      {"ARCACHE", pins.arcache, kCacheMod}, {"ARPROT",  pins.arprot,  0},
+      {"AWSIZE",  pins.awsize,  kSize16},   {"AWBURST", pins.awburst, kBurstIncr},
+      {"AWCACHE", pins.awcache, kCacheMod}, {"AWPROT",  pins.awprot,  0},
+  };
+  uint32_t bit = 1;
+  for (const auto& field : fields) {
+    if (field.seen != field.expected && !(attribute_faults_ & bit)) {
+      attribute_faults_ |= bit;
+      report_(cycle, std::string("AXI: ") + field.name + " " + hex(field.seen) + ", expected " + hex(field.expected));
+    }
+    bit <<= 1;
+  }
 }
 
 void AxiMem::retire_writes(uint64_t cycle) {
@@ -236,6 +253,7 @@ void AxiMem::sample(const AxiManagerOut& pins, bool rst_n, bool rst_n_before, ui
   }
   out_of_reset_ = true;
 
+  check_attributes(pins, cycle);
   if (!pins.rready) report_(cycle, "AXI: RREADY low outside reset");
   if (!pins.bready) report_(cycle, "AXI: BREADY low outside reset");
 
@@ -278,6 +296,13 @@ void AxiMem::sample(const AxiManagerOut& pins, bool rst_n, bool rst_n_before, ui
     if (rlast_) reads_.pop_front();
     rvalid_ = false;
   }
+
+  // no write source while CTRL.SPY_EN is clear
+  bool stray = !write_source_ && (pins.awvalid || pins.wvalid);
+  if (stray && !stray_write_)
+    report_(cycle, std::string("AXI write: ") + (pins.awvalid ? "AWVALID" : "WVALID") +
+                       " high with no write source enabled (CTRL.SPY_EN clear)");
+  stray_write_ = stray;
 
   // write address
   if (aw_pending_ && (!pins.awvalid || !same_request(pins, aw_held_, false)))

@@ -75,6 +75,7 @@ class AxiMem {
   void set_backpressure(int percent) { backpressure_ = percent; }
   void inject(uint32_t addr, uint32_t resp) { inject_addr_ = addr; inject_resp_ = resp; inject_on_ = true; }
   void clear_inject() { inject_on_ = false; }
+  void set_write_source(bool enabled) { write_source_ = enabled; }
 
   // Reads of the loader (ARID 0) are checked against the image lines
   void set_lines(uint32_t base, uint32_t length, uint32_t line, uint32_t stride);
@@ -129,6 +130,7 @@ class AxiMem {
   bool chance(int percent);
   void check_read_request(const AxiManagerOut& pins, uint64_t cycle);
   void check_write_request(const AxiManagerOut& pins, uint64_t cycle);
+  void check_attributes(const AxiManagerOut& pins, uint64_t cycle);
   void retire_writes(uint64_t cycle);
 
   Report report_;
@@ -175,6 +177,11 @@ class AxiMem {
   bool inject_on_ = false;
   uint32_t inject_addr_ = 0;
   uint32_t inject_resp_ = kRespOkay;
+
+  // write source and fixed attributes
+  bool write_source_ = false;
+  bool stray_write_ = false;
+  uint32_t attribute_faults_ = 0;
 
   // loader image lines
   bool lines_on_ = false;

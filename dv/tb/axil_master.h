@@ -9,6 +9,7 @@
 #include <deque>
 #include <functional>
 #include <memory>
+#include <random>
 #include <string>
 
 // ---------------------------------------------------------------------------
@@ -40,12 +41,15 @@ struct AxilManagerIn {
 // ---------------------------------------------------------------------------
 // Transfers
 // ---------------------------------------------------------------------------
+constexpr int kAxilRandom = -1;  // delay or hold drawn by the driver
+
 struct AxilWrite {
   uint32_t addr = 0;
   uint32_t data = 0;
   uint32_t strb = 0xF;
   int aw_delay = 0;  // cycles from the start of the transfer to AWVALID
   int w_delay = 0;   // cycles from the start of the transfer to WVALID
+  int b_hold = 0;    // cycles BREADY stays low once BVALID is due
 
   uint64_t start_cycle = 0;
   uint64_t aw_cycle = 0;
@@ -57,6 +61,7 @@ struct AxilWrite {
   bool aw_done = false;
   bool w_done = false;
   bool accepted = false;
+  bool b_seen = false;
   bool done = false;
   bool aborted = false;
 
@@ -67,6 +72,7 @@ struct AxilWrite {
 struct AxilRead {
   uint32_t addr = 0;
   int delay = 0;
+  int r_hold = 0;  // cycles RREADY stays low once RVALID is due
 
   uint64_t start_cycle = 0;
   uint64_t ar_cycle = 0;
@@ -75,6 +81,7 @@ struct AxilRead {
   uint32_t rresp = 0;
   bool started = false;
   bool ar_done = false;
+  bool r_seen = false;
   bool done = false;
   bool aborted = false;
 
@@ -97,14 +104,17 @@ class AxilMaster {
   using WriteEvent = std::function<void(AxilWrite& write, uint64_t cycle)>;
   using ReadEvent = std::function<void(AxilRead& read, uint64_t cycle)>;
 
-  explicit AxilMaster(Report report) : report_(std::move(report)) {}
+  AxilMaster(uint64_t seed, Report report) : report_(std::move(report)), rng_(seed) {}
 
   void on_write_accept(WriteEvent event) { write_accept_ = std::move(event); }
   void on_read_accept(ReadEvent event) { read_accept_ = std::move(event); }
   void on_read_done(ReadEvent event) { read_done_ = std::move(event); }
   void on_write_done(WriteEvent event) { write_done_ = std::move(event); }
 
-  WriteHandle write(uint32_t addr, uint32_t data, uint32_t strb = 0xF, int aw_delay = 0, int w_delay = 0);
+  // A delay of kAxilRandom skews AW and W at random: AW first by 0 to 3
+  // cycles, W first by 0 to 3 cycles, or both together.
+  WriteHandle write(uint32_t addr, uint32_t data, uint32_t strb = 0xF, int aw_delay = kAxilRandom,
+                    int w_delay = kAxilRandom);
   ReadHandle read(uint32_t addr, int delay = 0);
   bool idle() const { return writes_.empty() && reads_.empty(); }
   bool writes_idle() const { return writes_.empty(); }
@@ -114,7 +124,12 @@ class AxilMaster {
   void sample(const AxilManagerIn& pins, bool rst_n, bool rst_n_before, uint64_t cycle);
 
  private:
+  int draw(int limit) { return static_cast<int>(rng_() % static_cast<uint64_t>(limit + 1)); }
+  void sample_write(const AxilManagerIn& pins, uint64_t cycle);
+  void sample_read(const AxilManagerIn& pins, uint64_t cycle);
+
   Report report_;
+  std::mt19937_64 rng_;
   WriteEvent write_accept_;
   ReadEvent read_accept_;
   ReadEvent read_done_;

@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -45,6 +46,7 @@ namespace {
 constexpr uint32_t kImageBase     = 0x20000000u;
 constexpr uint32_t kSecondBase    = 0x30000000u;
 constexpr uint32_t kStrideBase    = 0x40000F00u;
+constexpr uint32_t kHighBase      = 0x80000F40u;
 constexpr uint8_t  kPoison        = 0xA5;
 constexpr int      kResetCycles   = 8;
 constexpr uint64_t kLoadLimit     = 400000;
@@ -55,6 +57,9 @@ constexpr int      kCounters      = 8;
 constexpr uint32_t kCounterMax    = 65535;
 constexpr int      kCommitWithin  = 4;
 constexpr uint32_t kOrbitTest     = 100;
+constexpr uint64_t kRateSettle    = 3;
+constexpr uint32_t kRateWindow    = 50;
+constexpr uint64_t kRateChecks    = 40;
 
 struct RunAbort : std::runtime_error {
   using std::runtime_error::runtime_error;
@@ -63,7 +68,7 @@ struct RunAbort : std::runtime_error {
 // =============================================================================
 // Register map
 // =============================================================================
-enum class Kind { Const, Rw, Status, Crc, Bx, OrbitCount, Counter, IrqStatus, Zero };
+enum class Kind { Const, Rw, Status, Crc, Bx, OrbitCount, Counter, IrqStatus, RateSeq, RateCount, Zero };
 
 struct RegInfo {
   uint32_t offset;
@@ -97,11 +102,11 @@ const RegInfo kRegs[] = {
     {ETN_PRESCALE(2),   "PRESCALE2",     Kind::Rw,         ETN_RST_PRESCALE,      0xFFFFu,     2},
     {ETN_PRESCALE(3),   "PRESCALE3",     Kind::Rw,         ETN_RST_PRESCALE,      0xFFFFu,     3},
     {ETN_RATE_WINDOW,   "RATE_WINDOW",   Kind::Rw,         ETN_RST_RATE_WINDOW,   0xFFFFFFFFu, 0},
-    {ETN_RATE_SEQ,      "RATE_SEQ",      Kind::Zero,       0,                     0,           0},
-    {ETN_RATE_COUNT(0), "RATE_COUNT0",   Kind::Zero,       0,                     0,           0},
-    {ETN_RATE_COUNT(1), "RATE_COUNT1",   Kind::Zero,       0,                     0,           0},
-    {ETN_RATE_COUNT(2), "RATE_COUNT2",   Kind::Zero,       0,                     0,           0},
-    {ETN_RATE_COUNT(3), "RATE_COUNT3",   Kind::Zero,       0,                     0,           0},
+    {ETN_RATE_SEQ,      "RATE_SEQ",      Kind::RateSeq,    0,                     0,           0},
+    {ETN_RATE_COUNT(0), "RATE_COUNT0",   Kind::RateCount,  0,                     0,           0},
+    {ETN_RATE_COUNT(1), "RATE_COUNT1",   Kind::RateCount,  0,                     0,           1},
+    {ETN_RATE_COUNT(2), "RATE_COUNT2",   Kind::RateCount,  0,                     0,           2},
+    {ETN_RATE_COUNT(3), "RATE_COUNT3",   Kind::RateCount,  0,                     0,           3},
     {ETN_ERR_SHORT,     "ERR_SHORT",     Kind::Counter,    0,                     0,           0},
     {ETN_ERR_LONG,      "ERR_LONG",      Kind::Counter,    0,                     0,           1},
     {ETN_ERR_LATE,      "ERR_LATE",      Kind::Counter,    0,                     0,           2},
@@ -176,6 +181,57 @@ std::array<uint8_t, 16> get_wide(const VlWide<4>& wide) {
   for (int j = 0; j < 16; ++j) bytes[static_cast<size_t>(j)] = static_cast<uint8_t>(wide[j / 4] >> (8 * (j % 4)));
   return bytes;
 }
+
+// =============================================================================
+// Rate windows
+// =============================================================================
+struct RateMirror {
+  uint32_t length = ETN_RST_RATE_WINDOW;
+  uint32_t words = 0;
+  std::array<uint32_t, 4> open{};
+  uint32_t seq = 0;
+  std::array<uint32_t, 4> counts{};
+  bool seq_known = true;
+  bool counts_known = true;
+  bool closed = false;
+  uint64_t close_cycle = 0;
+  uint64_t release_cycle = 0;
+  std::array<uint64_t, 4> totals{};
+
+  void restart() {
+    words = 0;
+    open = {};
+  }
+
+  void release(uint64_t cycle, uint32_t trig) {
+    release_cycle = cycle;
+    if (length == 0) return;
+    ++words;
+    for (int c = 0; c < 4; ++c)
+      if (trig & (1u << c)) ++open[static_cast<size_t>(c)];
+    if (words < length) return;
+    counts = open;
+    for (int c = 0; c < 4; ++c) totals[static_cast<size_t>(c)] += open[static_cast<size_t>(c)];
+    ++seq;
+    counts_known = true;
+    closed = true;
+    close_cycle = cycle;
+    restart();
+  }
+
+  // A window that closes in the cycle of a RATE_WINDOW write may or may not
+  // be completed, so its sequence number and counts are left unchecked.
+  void write(uint32_t value, uint64_t cycle) {
+    if (closed && close_cycle == cycle) {
+      seq_known = false;
+      counts_known = false;
+    }
+    length = value;
+    restart();
+  }
+
+  bool settling(uint64_t cycle) const { return closed && cycle <= close_cycle + kRateSettle; }
+};
 
 // =============================================================================
 // Options
@@ -275,7 +331,8 @@ class Bench {
 
   // registers
   uint32_t read(uint32_t addr);
-  AxilWrite write(uint32_t addr, uint32_t data, uint32_t strb = 0xF, int aw_delay = 0, int w_delay = 0);
+  AxilWrite write(uint32_t addr, uint32_t data, uint32_t strb = 0xF, int aw_delay = kAxilRandom,
+                  int w_delay = kAxilRandom);
   void expect_read(AxilRead& read, uint64_t cycle);
   void check_read(AxilRead& read, uint64_t cycle);
   void accept_write(AxilWrite& write, uint64_t cycle);
@@ -317,6 +374,7 @@ class Bench {
   void test_load_twice();
   void test_stride();
   void test_reset_mid();
+  void test_rate();
   void write_scores();
 
   Options options_;
@@ -352,6 +410,9 @@ class Bench {
   etn::Counters counters_now_;
   std::array<uint32_t, kCounters> counter_base_{};
   bool counter_free_ = false;
+  RateMirror rate_;
+  uint64_t rate_compared_ = 0;
+  uint64_t rate_write_on_release_ = 0;
 
   // load tracking
   bool load_running_ = false;
@@ -379,7 +440,7 @@ Bench::Bench(const Options& options, int argc, char** argv)
       context_(new VerilatedContext),
       model_(params_),
       mem_(options.seed * 7919 + 1, [this](uint64_t cycle, const std::string& text) { fail(cycle, text); }),
-      axil_([this](uint64_t cycle, const std::string& text) { fail(cycle, text); }),
+      axil_(options.seed * 104729 + 3, [this](uint64_t cycle, const std::string& text) { fail(cycle, text); }),
       stream_(events_, ETN_FEATURES),
       checker_(options.check, [this](uint64_t cycle, const std::string& text) { fail(cycle, text); }),
       rng_(options.seed) {
@@ -504,6 +565,7 @@ void Bench::tick() {
   if (options_.trace && rst_n_ && irq_ != irq_before_)
     std::printf("trace %llu: irq %d\n", static_cast<unsigned long long>(cycle_), irq_ ? 1 : 0);
   if (rst_n_ && irq_ && !irq_before_) on_irq_rise();
+  mem_.set_write_source((rw_[ETN_CTRL] & ETN_CTRL_SPY_EN) != 0);
   mem_.sample(manager, rst_n_, rst_n_before_, cycle_);
   axil_.sample(subordinate, rst_n_, rst_n_before_, cycle_);
 
@@ -522,6 +584,7 @@ void Bench::tick() {
   in.prescale_write = prescale_write_;
   model_.step(in);
   checker_.step(cycle_, trig_valid, word, model_);
+  if (rst_n_ && trig_valid) rate_.release(cycle_, static_cast<uint32_t>(Checker::field(word, 76, 4)));
 
   // register writes take effect at the end of their acceptance cycle
   for (const AxilWrite& write : accepted_) apply_write(write, cycle_);
@@ -578,6 +641,7 @@ void Bench::reset_mirror() {
   crc_ = 0;
   counter_base_ = {};
   aborted_ = false;
+  rate_ = RateMirror{};
 }
 
 void Bench::reset(int cycles, const std::function<void()>& before_release) {
@@ -607,11 +671,14 @@ AxilWrite Bench::write(uint32_t addr, uint32_t data, uint32_t strb, int aw_delay
   WriteHandle handle = axil_.write(addr, data, strb, aw_delay, w_delay);
   wait_until([&] { return handle->done; }, kAccessLimit, "register write " + hex(addr));
   if (handle->aborted) fail("register write " + hex(addr) + " cut by reset");
+
+  // readback of every read-write register, checked against the mirror
+  const RegInfo* info = find_reg(addr);
+  if (info && info->kind == Kind::Rw && !handle->aborted) read(addr);
   return *handle;
 }
 
 void Bench::expect_read(AxilRead& read, uint64_t cycle) {
-  (void)cycle;
   const RegInfo* info = find_reg(read.addr);
   read.check = true;
   read.mask = 0xFFFFFFFFu;
@@ -672,6 +739,15 @@ void Bench::expect_read(AxilRead& read, uint64_t cycle) {
       read.expected = 0;
       read.mask = 0xFFFFFFF0u;
       break;
+    case Kind::RateSeq:
+      read.expected = rate_.seq;
+      if (!rate_.seq_known || rate_.settling(cycle)) read.mask = 0;
+      break;
+    case Kind::RateCount:
+      read.expected = rate_.counts[static_cast<size_t>(info->index)];
+      if (!rate_.counts_known || rate_.settling(cycle)) read.mask = 0;
+      if (read.mask && rate_.closed) ++rate_compared_;
+      break;
     case Kind::Zero:
       read.expected = 0;
       break;
@@ -729,6 +805,10 @@ void Bench::apply_write(const AxilWrite& write, uint64_t cycle) {
   if (info->kind == Kind::Rw) {
     uint32_t& value = rw_[info->offset];
     value = ((value & ~lanes) | (write.data & lanes)) & info->mask;
+  }
+  if (info->offset == ETN_RATE_WINDOW) {
+    if (rate_.release_cycle == cycle && model_.locked()) ++rate_write_on_release_;
+    rate_.write(rw_[ETN_RATE_WINDOW], cycle);
   }
   if (info->kind == Kind::Counter) counter_base_[static_cast<size_t>(info->index)] = counter_total(counters_now_, info->index);
 
@@ -1065,7 +1145,7 @@ void Bench::test_regs() {
   // read and write of one register in the same cycle
   bool same_cycle = false;
   for (int attempt = 0; attempt < 4 && !same_cycle; ++attempt) {
-    WriteHandle written = axil_.write(ETN_MODEL_STRIDE, 0x2000u + 16u * static_cast<uint32_t>(attempt));
+    WriteHandle written = axil_.write(ETN_MODEL_STRIDE, 0x2000u + 16u * static_cast<uint32_t>(attempt), 0xF, 0, 0);
     ReadHandle seen = axil_.read(ETN_MODEL_STRIDE);
     wait_until([&] { return written->done && seen->done; }, kAccessLimit, "simultaneous access");
     same_cycle = seen->ar_cycle == written->accept_cycle;
@@ -1098,7 +1178,7 @@ void Bench::test_regs() {
       after_accept_ = [&](const AxilWrite& written, uint64_t) {
         if (written.addr == target) follow = axil_.read(target);
       };
-      AxilWrite written = write(target, clear);
+      AxilWrite written = write(target, clear, 0xF, 0, 0);
       after_accept_ = nullptr;
       wait_until([&] { return follow && follow->done; }, kAccessLimit, "read after clear");
       if (follow->ar_cycle != written.accept_cycle + 1) continue;
@@ -1140,7 +1220,7 @@ void Bench::test_prescale() {
   for (int offset = 0; offset < kPhases; ++offset) {
     wait_until([&] { return (cycle_ - stream_.lock_cycle()) % kPhases == static_cast<uint64_t>(offset); }, 20,
                "phase alignment");
-    write(ETN_PRESCALE(offset % 4), static_cast<uint32_t>(1 + offset % 3));
+    write(ETN_PRESCALE(offset % 4), static_cast<uint32_t>(1 + offset % 3), 0xF, 0, 0);
     idle(11);
   }
   run_to(2 * total / 5);
@@ -1366,6 +1446,13 @@ void Bench::test_stride() {
   spec.stride = 48;
   spec.label = "one-beat lines";
   load(spec);
+  run_to(3 * total / 4);
+  spec = good_load();
+  spec.base = kHighBase;
+  spec.line = 2000;
+  spec.stride = 4112;
+  spec.label = "strided load in the upper half";
+  load(spec);
   run_to(total);
   finish();
 }
@@ -1398,6 +1485,61 @@ void Bench::test_reset_mid() {
   start_stream();
   run_to(total - total / 3);
   finish();
+}
+
+void Bench::test_rate() {
+  write(ETN_PRESCALE(1), 2);
+  write(ETN_PRESCALE(3), 3);
+  load(good_load());
+  set_run(true);
+  start_stream();
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  write(ETN_RATE_WINDOW, kRateWindow);
+
+  // counts are read as soon as RATE_SEQ moves
+  auto poll = [&](int64_t until) {
+    uint32_t seen = read(ETN_RATE_SEQ);
+    while (crossing() < until) {
+      uint32_t seq = read(ETN_RATE_SEQ);
+      if (seq != seen)
+        for (int c = 0; c < 4; ++c) read(ETN_RATE_COUNT(c));
+      seen = seq;
+      idle(rng_() % 40);
+    }
+  };
+  poll(total / 4);
+
+  // new windows started at every phase, so one write meets a release
+  for (int offset = 0; offset < kPhases; ++offset) {
+    wait_until([&] { return (cycle_ - stream_.lock_cycle()) % kPhases == static_cast<uint64_t>(offset); }, 20,
+               "phase alignment");
+    uint32_t window = 20 + 3 * static_cast<uint32_t>(offset);
+    write(ETN_RATE_WINDOW, window, 0xF, 0, 0);
+    poll(crossing() + 2 * window + 10);
+  }
+  if (rate_write_on_release_ == 0)
+    fail("rate: no RATE_WINDOW write was accepted in a release cycle, the case was not exercised");
+
+  // window 0 stops the counters, and RUN clear gives empty windows
+  write(ETN_RATE_WINDOW, 0);
+  poll(crossing() + 200);
+  set_run(false);
+  write(ETN_RATE_WINDOW, 40);
+  poll(crossing() + 130);
+  set_run(true);
+  write(ETN_RATE_WINDOW, kRateWindow);
+  poll(total);
+  finish();
+  for (int c = 0; c < 4; ++c) read(ETN_RATE_COUNT(c));
+
+  std::printf("note: rate: %u windows, %llu counts compared, trigger bits counted %llu %llu %llu %llu\n", rate_.seq,
+              static_cast<unsigned long long>(rate_compared_), static_cast<unsigned long long>(rate_.totals[0]),
+              static_cast<unsigned long long>(rate_.totals[1]), static_cast<unsigned long long>(rate_.totals[2]),
+              static_cast<unsigned long long>(rate_.totals[3]));
+  if (rate_compared_ < kRateChecks)
+    fail("rate: " + std::to_string(rate_compared_) + " window counts compared, expected at least " +
+         std::to_string(kRateChecks));
+  if (rate_.totals[0] == 0) fail("rate: no window held a trigger bit 0, the counts were not exercised");
 }
 
 void Bench::write_scores() {
@@ -1442,7 +1584,7 @@ int Bench::run() {
       {"header", &Bench::test_bad_load},       {"length", &Bench::test_bad_load},
       {"param", &Bench::test_bad_load},        {"bad_image", &Bench::test_bad_load},        {"abort", &Bench::test_abort},
       {"load_twice", &Bench::test_load_twice}, {"stride", &Bench::test_stride},
-      {"reset_mid", &Bench::test_reset_mid},
+      {"reset_mid", &Bench::test_reset_mid},   {"rate", &Bench::test_rate},
   };
   auto test = kTests.find(options_.test);
   std::string outcome;
