@@ -362,6 +362,7 @@ class Bench {
   void prepare_inputs();
   std::vector<uint8_t> make_image(const std::string& source, uint64_t seed);
   LoadSpec good_load() const;
+  LoadSpec second_load(const char* label) const;
 
   // scenarios
   void test_basic();
@@ -1093,6 +1094,15 @@ LoadSpec Bench::good_load() const {
   return spec;
 }
 
+// Second image at its own base, for loads over a committed model
+LoadSpec Bench::second_load(const char* label) const {
+  LoadSpec spec = good_load();
+  spec.image = second_image_;
+  spec.base = kSecondBase;
+  spec.label = label;
+  return spec;
+}
+
 // =============================================================================
 // Scenarios
 // =============================================================================
@@ -1262,10 +1272,7 @@ void Bench::test_load_in_run() {
   start_stream();
   int64_t total = static_cast<int64_t>(options_.crossings);
   run_to(total / 3);
-  LoadSpec second = good_load();
-  second.image = second_image_;
-  second.base = kSecondBase;
-  second.label = "load in run";
+  LoadSpec second = second_load("load in run");
   load(second);
   run_to(2 * total / 3);
   LoadSpec third = good_load();
@@ -1416,10 +1423,7 @@ void Bench::test_load_twice() {
   start_stream();
   int64_t total = static_cast<int64_t>(options_.crossings);
   run_to(total / 3);
-  LoadSpec spec = good_load();
-  spec.image = second_image_;
-  spec.base = kSecondBase;
-  spec.label = "load with a second LOAD";
+  LoadSpec spec = second_load("load with a second LOAD");
   begin_load(spec);
   wait_until([&] { return mem_.loader_beats() >= 48; }, kLoadLimit, "first beats of the load");
   write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD);
@@ -1465,10 +1469,7 @@ void Bench::test_reset_mid() {
   run_to(total / 3);
 
   // reset with a load and traffic in flight
-  LoadSpec spec = good_load();
-  spec.image = second_image_;
-  spec.base = kSecondBase;
-  spec.label = "load cut by reset";
+  LoadSpec spec = second_load("load cut by reset");
   begin_load(spec);
   wait_until([&] { return mem_.loader_beats() >= 200 && mem_.outstanding() > 0; }, kLoadLimit,
              "reads outstanding");
