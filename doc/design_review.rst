@@ -68,7 +68,9 @@ in this repository, or says that none does yet.
        ASAP7, so the build lands near 70,000 against 60,000.
      - One-hot decode plus AND-OR per bin select. Predecoded selects in the
        node RAMs remain as the next step.
-     - ``make synth`` figure in the README.
+     - ``make synth``: 55,861 standard cells, engines 27,316. The bin select
+       is mapped onto three-term AND-OR cells behind a cell wrapper, because
+       the generic mapping cost 486 cells per select.
    * - DR-7
      - medium
      - Four base scores, four thresholds and the slot class map are 164 bits

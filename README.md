@@ -74,6 +74,8 @@ command that measured it.
 | Events accepted | one every crossing | one word per crossing in every run | `make test SEED=11` |
 | Score error against onnxruntime | at most 80 LSB per class | 10.1 LSB worst class, 1.2 to 1.6 LSB mean | `make test SEED=11` (ort_check on 20,000 crossings) |
 | Decision agreement | at least 99.5 % | 100 %, no disagreement | `make test SEED=11` |
+| Standard cells outside RAM macros, default build | at most 60,000 | 55,861 (engines 27,316, bin banks 5,351, registers 5,636, binning 5,240), 195 RAM macros | `make synth` |
+| Worst setup slack at 400 MHz, slow corner | 0 ps or more | +457 ps before placement, no wire parasitics, 0 failing of 11,075 endpoints | `make synth` |
 | Planted faults | 30 drawn, each caught or proved equivalent | 26 caught, 2 waived by argument, 2 not caught | `make mutants` |
 
 Timing exceptions: `rst_n` has a maximum input delay of 10 % of the period
@@ -100,7 +102,9 @@ Each line gives an open item and its reason.
   DEPTH 4, CLASSES 1) reached global routing with hold violations of up to
   331 ps at input-fed flops, because the 125 ps minimum input delay is below
   the clock insertion delay. The I/O hold budget is not settled.
-- Timing is checked before placement only, with no wire parasitics.
+- Timing is checked before placement only, with no wire parasitics, and
+  hold is not checked. The cell count is before placement buffering, so the
+  laid-out count will be somewhat higher.
 - Two planted faults are not caught. m01 (the accumulator valid taken one
   adder stage early) survives every run: the leaf valid is continuous from the
   first evaluated crossing until reset, so the early update is overwritten at
