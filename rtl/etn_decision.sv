@@ -18,7 +18,7 @@ module etn_decision
           etn_word_if.src     word
 );
 
-  localparam int XingCycles = 10;
+  localparam int XingCycles = XING_CYCLES;
   localparam int TScore = t_score(DEPTH, ENGINES);
   localparam int OkW = $clog2(TScore + 1);
 

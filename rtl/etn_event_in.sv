@@ -28,7 +28,7 @@ module etn_event_in
   localparam int BEATS = beats_of(FEATURES);
   localparam int BufWords = 2 * BEATS;
   localparam int BufAddrW = $clog2(BufWords);
-  localparam int CrossingCycles = 10;
+  localparam int CrossingCycles = XING_CYCLES;
 
   localparam logic [PHASE_W-1:0] LastPhase = PHASE_W'(CrossingCycles - 1);
   localparam logic [PHASE_W-1:0] LastStart = PHASE_W'(CrossingCycles - BEATS);

@@ -16,7 +16,7 @@ module etn_latency_seq
           etn_csr_if.seq  csr
 );
 
-  localparam int XingCycles = 10;
+  localparam int XingCycles = XING_CYCLES;
   localparam int TWord = t_word(DEPTH, ENGINES);
   localparam int ReleaseLag = T_RELEASE / XingCycles;
 

@@ -7,7 +7,8 @@ package etn_pkg;
   // ---------------------------------------------------------------------------
   // Fixed sizes
   // ---------------------------------------------------------------------------
-  localparam int SLOTS = 10;  // trees per engine per crossing
+  localparam int XING_CYCLES = 10;  // core cycles per bunch crossing
+  localparam int SLOTS = XING_CYCLES;  // trees per engine per crossing
   localparam int LANES = 8;  // binning lanes, features per beat
   localparam int FEAT_W = 16;
   localparam int BIN_W = 7;

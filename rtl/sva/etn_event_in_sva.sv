@@ -42,7 +42,7 @@ module etn_event_in_sva
 );
 
   localparam int BEATS = beats_of(FEATURES);
-  localparam int CrossingCycles = 10;
+  localparam int CrossingCycles = XING_CYCLES;
 
   // ---------------------------------------------------------------------------
   // Own count of phase and crossings since lock

@@ -20,7 +20,7 @@ module etn_latency_seq_sva
     input logic               trig_valid
 );
 
-  localparam int XingCycles = 10;
+  localparam int XingCycles = XING_CYCLES;
   localparam int TWord = t_word(DEPTH, ENGINES);
   localparam int ArrivePhase = TWord % XingCycles;
   localparam int ArriveLag = TWord / XingCycles;
