@@ -629,67 +629,163 @@ SPY_*, PLAY_* write during an active frame      applies at the next frame start
 11. Spy and playback
 ====================
 
-This section fixes the rules of the spy and playback units.
+Both units use circular frame stores in host memory. A line is one crossing,
+and a frame is a run of consecutive lines. Frame store s of a ring starts at
+BASE + s x LINES x STRIDE, and line i of the store at that address plus
+i x STRIDE. The ring has FRAMES stores, and the ring position advances by one
+store per frame and wraps from FRAMES - 1 to 0. In park mode every frame uses
+store PARK while the ring position still advances, so the ring wraps while
+parked exactly as it does unparked. Frames are numbered from 0 after each
+enable. BASE, STRIDE and the status base must be multiples of 16, and their
+low four bits are ignored.
 
 11.1 Spy
 --------
 
-A spy line is one crossing. In full mode it is BEATS feature beats followed by
-the trigger word beat, as released. In scores mode it is the word beat alone.
-The line pitch is SPY_STRIDE bytes, and a frame is SPY_LINES lines. Frame store
-f starts at SPY_BASE + f x SPY_LINES x SPY_STRIDE, and the ring has SPY_FRAMES
-stores. Frames are numbered from 0 after the enable. The ring position advances
-by one store per frame; in park mode each frame is written to store SPY_PARK
-while the ring position still advances, so the ring wraps while parked exactly
-as it does unparked.
+The spy records crossings of the event path. In full mode a line is BEATS
+feature beats followed by the trigger word beat, 16 x (BEATS + 1) bytes. In
+scores mode it is the word beat alone. The feature beats are the features as
+evaluated, so they are zero for a crossing whose status is not valid and hold
+the replayed features for a crossing from playback. The word beat is the
+trigger word as released on ``trig_word``.
 
-Frames open only on crossings at or after the lock crossing, and each frame
-starts SPY_LINES crossings after the previous one. A line slot of BEATS+1 beats
-is reserved in the 256-beat spy buffer when the crossing's features pass, and
-the word beat is filled in at release. A burst is issued only for a complete
-line. A line that cannot be reserved truncates its frame: no further line of
-that frame is written, the frame status records the truncation and the true
-line count, and SPY_ERR is raised. The next frame opens on its normal boundary.
-If the first line of a frame cannot be reserved, the frame is not opened: its
-store is kept for the next frame, SPY_SKIPPED counts it and SPY_ERR is raised.
+Every decision of the spy about crossing n is made in its admission cycle,
+cycle 12 of the crossing, the cycle in which its first feature beat passes to
+the binning lanes. Register values are those in force in that cycle, so a
+write accepted in cycle 11 or earlier applies.
 
-A frame is finished when the write response of its last line has returned.
-Its 16-byte status record is then written to SPY_STAT_BASE + 16 x store with the
-fields in the following table, SPY_FRAME takes its number and SPY_DONE is
-raised. A write error response is recorded in the status of the frame the burst
-belongs to.
+**Frame starts.** While the spy is idle, a frame starts at the first crossing
+at or after the lock crossing whose admission cycle sees CTRL.SPY_EN set with
+SPY_LINES of 1 or more and SPY_FRAMES of 1 to 32. The frame number and the
+ring position then restart at 0. Later frame starts follow every SPY_LINES
+crossings. At each frame start the spy takes CTRL.SPY_SCORE, CTRL.SPY_PARK and
+the registers SPY_BASE, SPY_STRIDE, SPY_LINES, SPY_FRAMES, SPY_PARK and
+SPY_STAT_BASE, and holds them for the frame. When SPY_EN is clear at a frame
+start, or the registers are out of range, the spy becomes idle and the frame
+in progress still finishes. A frame is in scores mode when SPY_SCORE is set or
+when its first crossing came from playback.
 
-======== =============================================================
-Bits     Field
-======== =============================================================
-31:0     frame number
-43:32    BX of the first line
-59:44    orbit count of the first line, low 16 bits
-79:64    lines written
-80       truncated
-81       write error
-82       scores mode
-83       parked
-======== =============================================================
+**Buffer.** Lines wait in a 256-beat buffer until their word is released. A
+line slot of BEATS + 1 beats in full mode, or 1 beat in scores mode, is
+reserved in the admission cycle and freed beat by beat as its W beats are
+accepted at the pins. In the admission cycle the occupancy is the sum of the
+slots reserved so far less the line beats accepted on W in cycles up to two
+before it. A line is admitted when the occupancy plus its slot is at most 256.
+Status record beats do not use the buffer.
 
-Mode, enable and park changes take effect at the next frame start, and each
-frame's status records the mode it was written in. While playback is the event
-source the spy writes scores mode.
+**Truncation and skipped frames.** A line of an open frame that is not
+admitted truncates the frame. No later line of that frame is admitted, the
+frame keeps the lines admitted before it, and SPY_ERR is raised. The next
+frame starts on its normal boundary. When the first line of a frame is not
+admitted, the frame is not opened. It takes no frame number and no store,
+SPY_SKIPPED counts it, SPY_ERR is raised, and the next frame start is
+SPY_LINES crossings later. The event path never waits on the spy.
+
+**Writes.** A line is written once its word beat is filled in, in line order,
+with AWID 2 and INCR bursts of 16-byte beats with every byte strobe set. A
+line that crosses a 4 KB boundary is split into two bursts there, and no
+burst holds beats of two lines. The W beats of a burst are presented only
+after its AW has been accepted, or in the same cycle. Up to 32 bursts may
+wait for their write response, which covers 400 ns of response latency at
+the full-capture rate.
+
+**Frame end.** A frame is finished when the write responses of all its lines
+have returned. Its 16-byte status record is then written in a one-beat burst
+to SPY_STAT_BASE + 16 x store, where store is the store the frame used. When
+the response of the status write returns, SPY_FRAME takes the frame number
+and SPY_DONE is raised. Frames finish in the order they started. A write
+error response (SLVERR or DECERR) to a line burst sets the write error flag of
+the frame that the burst belongs to and raises SPY_ERR. An error response to
+the status write raises SPY_ERR. The fields of the status record are given in
+the following table. Bits not listed are zero.
+
+======== ============ ===================================================
+Bits     Field        Meaning
+======== ============ ===================================================
+31:0     FRAME        frame number
+43:32    BX           BX of the first line
+59:44    ORBIT        orbit count of the first line, low 16 bits
+79:64    LINES        lines written, SPY_LINES unless truncated
+80       TRUNC        frame truncated
+81       WERR         a line burst returned an error response
+82       SCORES       frame written in scores mode
+83       PARKED       frame written in park mode
+======== ============ ===================================================
+
+**Status and interrupts.** SPY_START is raised when a frame opens, at most
+two cycles after its admission cycle. STATUS.SPY_BUSY is set while a frame is
+open or a frame has not finished its status write. SPY_SKIPPED is an RC
+counter as in section 10.2.
 
 11.2 Playback
 -------------
 
-Playback reads lines of BEATS beats from frame stores laid out as the spy's
-(PLAY_BASE, PLAY_STRIDE, PLAY_LINES, PLAY_FRAMES, PLAY_PARK) into a 32-line
-buffer, reserving buffer space when a read is issued, and hands one line per
-crossing to the event input in place of the stream. Contiguous lines
-(PLAY_STRIDE of 16 x BEATS) are fetched two per 16-beat read. The event input
-switches to playback at a crossing boundary once 24 lines are buffered. Disabling
-playback stops new reads, switches back to the stream at a crossing boundary
-and drains every outstanding read before a new enable is taken. Playback
-covers 400 ns of read latency for contiguous frames and 375 ns for strided
-frames. A line not buffered when its crossing starts, or read with an error
-response, becomes the known invalid event with status playmiss, ERR_PLAY and
-PLAY_ERR. Playback replays features only: a captured invalid crossing replays
-as its all-zero features and is evaluated as a valid event. A full-mode spy
-frame can be played back with PLAY_STRIDE equal to its line pitch.
+Playback reads lines of BEATS feature beats from frame stores laid out as the
+spy's, with PLAY_BASE, PLAY_STRIDE, PLAY_LINES, PLAY_FRAMES and PLAY_PARK, and
+hands one line per crossing to the event input in place of the stream.
+
+**Enable.** The enable is taken in the first cycle in which CTRL.PLAY_EN is
+set, PLAY_LINES is 1 or more, PLAY_FRAMES is 1 to 32 and no read of an
+earlier enable is outstanding. In that cycle PLAY_BASE, PLAY_STRIDE,
+PLAY_LINES and PLAY_FRAMES are taken and held until the next enable, and the
+frame number and ring position restart at 0. STATUS.PLAY_BUSY is set from
+that cycle until every read of the enable has returned after a disable.
+
+**Reads.** Lines are read in order, frame after frame around the ring, with
+ARID 1 and INCR bursts of at most 16 beats that never cross a 4 KB boundary.
+Contiguous lines (PLAY_STRIDE of 16 x BEATS) of one frame share a read, as
+many whole lines as fit in 16 beats, two at the default build. With any other
+stride a read holds one line. A line that crosses a 4 KB boundary is read in
+two bursts. The buffer holds 32 lines, and the space of a line is reserved
+when its read is issued, so every read beat is accepted. Read space is
+shared with the loader as section 9.3 gives. CTRL.PLAY_PARK and PLAY_PARK are
+taken for a frame before its first read is issued and after the first read
+of the frame before it was issued.
+
+**Buffered lines.** A line whose last beat is accepted at the pins in cycle t
+is buffered from cycle t + 2 on. A line with any beat returned with SLVERR or
+DECERR is buffered as an error line. Buffered lines are counted at cycle 0 of
+every crossing.
+
+**Source switch.** The event input switches to playback at cycle 0 of the
+first crossing, at or after the lock crossing, in which the enable has been
+taken and 24 or more lines are buffered. The first playback crossing takes
+line 0 of frame 0, and every later crossing takes the next line. While
+playback is the source, stream beats are ignored and counted nowhere, and
+the framer restarts in IDLE when the stream is the source again. A crossing
+from playback has the PLAY bit set in its word. Its status is valid when its
+line is buffered and not an error line at its cycle 0, and playmiss
+otherwise. A line that is missed is still taken, and its beats are dropped
+when they arrive. Each playmiss crossing counts in ERR_PLAY and raises
+PLAY_ERR, and a read error response also raises PLAY_ERR. Playback replays
+features only, so a captured invalid crossing replays as its all-zero features
+and is evaluated as a valid event. STATUS.PLAY_SRC is set while the crossing
+in its window comes from playback.
+
+**Frames.** PLAY_START is raised when the first line of a frame is taken, and
+PLAY_DONE when its last line is taken, at which point PLAY_FRAME takes the
+frame number. Both are raised at most two cycles after the cycle 0 that takes
+the line.
+
+**Disable.** A write that clears PLAY_EN, accepted in cycle w, stops new
+reads from cycle w + 1 (a request already presented on AR stays until it is
+accepted). The crossing whose cycle 0 is the first after w and every later
+crossing come from the stream. Buffered lines are dropped, and every
+outstanding read is drained, with its beats accepted and dropped, before a
+new enable is taken.
+
+**Budget.** With contiguous lines at the default build, a read of two lines
+is issued while 16 reads and 32 lines are in flight, which covers 400 ns of
+read latency at one line per crossing. With strided lines, one line per read
+covers 375 ns. A longer latency gives playmiss crossings but never a hang or
+a lost crossing. A full-mode spy frame can be played back with PLAY_STRIDE
+equal to its line pitch, 16 x (BEATS + 1). The word beat is not read.
+
+11.3 Meeting of the units
+-------------------------
+
+While playback is the source, a spy frame that starts writes scores mode, so
+the AXI4 port moves BEATS read beats and one write beat per crossing. A frame
+that started in full mode before the switch stays in full mode to its end. A
+model load while playback runs shares the 16 outstanding reads with it
+round-robin. A reset abandons every frame, line and read of both units.

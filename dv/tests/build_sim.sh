@@ -47,7 +47,7 @@ verilator --cc --exe --build -j 4 \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
   --Mdir "$out" -o etna_sim \
   "${sources[@]}" \
-  dv/tb/etna_sim.cpp dv/tb/axi_mem.cpp dv/tb/axil_master.cpp dv/tb/stream_driver.cpp \
+  dv/tb/etna_sim.cpp dv/tb/spy_tests.cpp dv/tb/play_tests.cpp dv/tb/axi_mem.cpp dv/tb/axil_master.cpp dv/tb/stream_driver.cpp \
   dv/tb/checker.cpp dv/tb/model_image.cpp dv/model/etn_ref_model.cpp
 
 if [[ $config == F64_E16_D6_C4 ]]; then

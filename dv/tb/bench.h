@@ -1,0 +1,452 @@
+// =============================================================================
+// bench.h : Etna-BDT top-level testbench class and shared helpers
+// =============================================================================
+
+#ifndef BENCH_H
+#define BENCH_H
+
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <functional>
+#include <map>
+#include <memory>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "Vetn_top.h"
+#include "verilated.h"
+
+#include "axi_mem.h"
+#include "axil_master.h"
+#include "checker.h"
+#include "etn_ref_model.h"
+#include "etn_regs.h"
+#include "model_image.h"
+#include "stream_driver.h"
+
+#ifndef ETN_FEATURES
+#define ETN_FEATURES 64
+#endif
+#ifndef ETN_ENGINES
+#define ETN_ENGINES 16
+#endif
+#ifndef ETN_DEPTH
+#define ETN_DEPTH 6
+#endif
+#ifndef ETN_CLASSES
+#define ETN_CLASSES 4
+#endif
+
+namespace etna_tb {
+
+// =============================================================================
+// Constants
+// =============================================================================
+constexpr uint32_t kImageBase     = 0x20000000u;
+constexpr uint32_t kSecondBase    = 0x30000000u;
+constexpr uint32_t kStrideBase    = 0x40000F00u;
+constexpr uint32_t kHighBase      = 0x80000F40u;
+constexpr uint8_t  kPoison        = 0xA5;
+constexpr int      kResetCycles   = 8;
+constexpr uint64_t kLoadLimit     = 400000;
+constexpr uint64_t kAccessLimit   = 2000;
+constexpr int      kTailCrossings = 14;
+constexpr int      kPhases        = 10;
+constexpr int      kCounters      = 8;
+constexpr uint32_t kCounterMax    = 65535;
+constexpr int      kCommitWithin  = 4;
+constexpr uint32_t kOrbitTest     = 100;
+constexpr uint64_t kRateSettle    = 3;
+constexpr uint32_t kRateWindow    = 50;
+constexpr uint64_t kRateChecks    = 40;
+
+struct RunAbort : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+// =============================================================================
+// Register map
+// =============================================================================
+enum class Kind { Const, Rw, Status, Crc, Bx, OrbitCount, Counter, IrqStatus, RateSeq, RateCount, Zero };
+
+struct RegInfo {
+  uint32_t offset;
+  const char* name;
+  Kind kind;
+  uint32_t reset;
+  uint32_t mask;  // writable bits of RW registers
+  int index;      // counter number
+};
+
+const uint32_t kBuildValue = ETN_FEATURES | (ETN_ENGINES << 8) | (ETN_DEPTH << 16) | (ETN_CLASSES << 24);
+const uint32_t kCtrlRw = ETN_CTRL_RUN | ETN_CTRL_SPY_EN | ETN_CTRL_SPY_SCORE | ETN_CTRL_SPY_PARK | ETN_CTRL_PLAY_EN |
+                         ETN_CTRL_PLAY_PARK;
+
+const RegInfo kRegs[] = {
+    {ETN_ID,            "ID",            Kind::Const,      ETN_ID_VALUE,          0,           0},
+    {ETN_VERSION,       "VERSION",       Kind::Const,      ETN_VERSION_VALUE,     0,           0},
+    {ETN_BUILD,         "BUILD",         Kind::Const,      kBuildValue,           0,           0},
+    {ETN_CTRL,          "CTRL",          Kind::Rw,         0,                     kCtrlRw,     0},
+    {ETN_STATUS,        "STATUS",        Kind::Status,     0,                     0,           0},
+    {ETN_MODEL_BASE,    "MODEL_BASE",    Kind::Rw,         0,                     0xFFFFFFFFu, 0},
+    {ETN_MODEL_LEN,     "MODEL_LEN",     Kind::Rw,         0,                     0xFFFFFFFFu, 0},
+    {ETN_MODEL_LINE,    "MODEL_LINE",    Kind::Rw,         ETN_RST_MODEL_LINE,    0xFFFFFFFFu, 0},
+    {ETN_MODEL_STRIDE,  "MODEL_STRIDE",  Kind::Rw,         ETN_RST_MODEL_STRIDE,  0xFFFFFFFFu, 0},
+    {ETN_MODEL_CRC,     "MODEL_CRC",     Kind::Crc,        0,                     0,           0},
+    {ETN_ORBIT_LEN,     "ORBIT_LEN",     Kind::Rw,         ETN_RST_ORBIT_LEN,     0xFFFu,      0},
+    {ETN_BX_STATUS,     "BX_STATUS",     Kind::Bx,         0,                     0,           0},
+    {ETN_ORBIT_COUNT,   "ORBIT_COUNT",   Kind::OrbitCount, 0,                     0,           0},
+    {ETN_PRESCALE(0),   "PRESCALE0",     Kind::Rw,         ETN_RST_PRESCALE,      0xFFFFu,     0},
+    {ETN_PRESCALE(1),   "PRESCALE1",     Kind::Rw,         ETN_RST_PRESCALE,      0xFFFFu,     1},
+    {ETN_PRESCALE(2),   "PRESCALE2",     Kind::Rw,         ETN_RST_PRESCALE,      0xFFFFu,     2},
+    {ETN_PRESCALE(3),   "PRESCALE3",     Kind::Rw,         ETN_RST_PRESCALE,      0xFFFFu,     3},
+    {ETN_RATE_WINDOW,   "RATE_WINDOW",   Kind::Rw,         ETN_RST_RATE_WINDOW,   0xFFFFFFFFu, 0},
+    {ETN_RATE_SEQ,      "RATE_SEQ",      Kind::RateSeq,    0,                     0,           0},
+    {ETN_RATE_COUNT(0), "RATE_COUNT0",   Kind::RateCount,  0,                     0,           0},
+    {ETN_RATE_COUNT(1), "RATE_COUNT1",   Kind::RateCount,  0,                     0,           1},
+    {ETN_RATE_COUNT(2), "RATE_COUNT2",   Kind::RateCount,  0,                     0,           2},
+    {ETN_RATE_COUNT(3), "RATE_COUNT3",   Kind::RateCount,  0,                     0,           3},
+    {ETN_ERR_SHORT,     "ERR_SHORT",     Kind::Counter,    0,                     0,           0},
+    {ETN_ERR_LONG,      "ERR_LONG",      Kind::Counter,    0,                     0,           1},
+    {ETN_ERR_LATE,      "ERR_LATE",      Kind::Counter,    0,                     0,           2},
+    {ETN_ERR_MISSING,   "ERR_MISSING",   Kind::Counter,    0,                     0,           3},
+    {ETN_ERR_EXTRA,     "ERR_EXTRA",     Kind::Counter,    0,                     0,           4},
+    {ETN_ERR_STRAY,     "ERR_STRAY",     Kind::Counter,    0,                     0,           5},
+    {ETN_ERR_ORBIT,     "ERR_ORBIT",     Kind::Counter,    0,                     0,           6},
+    {ETN_ERR_PLAY,      "ERR_PLAY",      Kind::Counter,    0,                     0,           7},
+    {ETN_IRQ_STATUS,    "IRQ_STATUS",    Kind::IrqStatus,  0,                     0,           0},
+    {ETN_IRQ_ENABLE,    "IRQ_ENABLE",    Kind::Rw,         0,                     0x3FFu,      0},
+    {ETN_SPY_BASE,      "SPY_BASE",      Kind::Rw,         0,                     0xFFFFFFFFu, 0},
+    {ETN_SPY_STRIDE,    "SPY_STRIDE",    Kind::Rw,         0,                     0xFFFFFFFFu, 0},
+    {ETN_SPY_LINES,     "SPY_LINES",     Kind::Rw,         0,                     0xFFFFu,     0},
+    {ETN_SPY_FRAMES,    "SPY_FRAMES",    Kind::Rw,         0,                     0x3Fu,       0},
+    {ETN_SPY_PARK,      "SPY_PARK",      Kind::Rw,         0,                     0x1Fu,       0},
+    {ETN_SPY_FRAME,     "SPY_FRAME",     Kind::Zero,       0,                     0,           0},
+    {ETN_SPY_SKIPPED,   "SPY_SKIPPED",   Kind::Zero,       0,                     0,           0},
+    {ETN_SPY_STAT_BASE, "SPY_STAT_BASE", Kind::Rw,         0,                     0xFFFFFFFFu, 0},
+    {ETN_PLAY_BASE,     "PLAY_BASE",     Kind::Rw,         0,                     0xFFFFFFFFu, 0},
+    {ETN_PLAY_STRIDE,   "PLAY_STRIDE",   Kind::Rw,         0,                     0xFFFFFFFFu, 0},
+    {ETN_PLAY_LINES,    "PLAY_LINES",    Kind::Rw,         0,                     0xFFFFu,     0},
+    {ETN_PLAY_FRAMES,   "PLAY_FRAMES",   Kind::Rw,         0,                     0x3Fu,       0},
+    {ETN_PLAY_PARK,     "PLAY_PARK",     Kind::Rw,         0,                     0x1Fu,       0},
+    {ETN_PLAY_FRAME,    "PLAY_FRAME",    Kind::Zero,       0,                     0,           0},
+};
+
+const uint32_t kUnmapped[] = {0x00C, 0x018, 0x01C, 0x034, 0x03C, 0x04C, 0x068, 0x06C,
+                              0x0A8, 0x0FC, 0x120, 0x13C, 0x158, 0x200, 0x800, 0xFFC};
+
+inline const RegInfo* find_reg(uint32_t offset) {
+  for (const RegInfo& info : kRegs)
+    if (info.offset == offset) return &info;
+  return nullptr;
+}
+
+inline uint32_t lane_mask(uint32_t strb) {
+  uint32_t mask = 0;
+  for (int i = 0; i < 4; ++i)
+    if (strb & (1u << i)) mask |= 0xFFu << (8 * i);
+  return mask;
+}
+
+inline std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+inline uint32_t counter_total(const etn::Counters& counters, int index) {
+  switch (index) {
+    case 0: return counters.short_events;
+    case 1: return counters.long_events;
+    case 2: return counters.late_events;
+    case 3: return counters.missing_events;
+    case 4: return counters.extra_events;
+    case 5: return counters.stray_beats;
+    case 6: return counters.orbit_errors;
+    default: return 0;
+  }
+}
+
+inline void put_wide(VlWide<4>& wide, const std::array<uint8_t, 16>& bytes) {
+  for (int w = 0; w < 4; ++w) {
+    uint32_t value = 0;
+    for (int b = 0; b < 4; ++b) value |= static_cast<uint32_t>(bytes[static_cast<size_t>(4 * w + b)]) << (8 * b);
+    wide[w] = value;
+  }
+}
+
+inline std::array<uint8_t, 16> get_wide(const VlWide<4>& wide) {
+  std::array<uint8_t, 16> bytes{};
+  for (int j = 0; j < 16; ++j) bytes[static_cast<size_t>(j)] = static_cast<uint8_t>(wide[j / 4] >> (8 * (j % 4)));
+  return bytes;
+}
+
+// =============================================================================
+// Rate windows
+// =============================================================================
+struct RateMirror {
+  uint32_t length = ETN_RST_RATE_WINDOW;
+  uint32_t words = 0;
+  std::array<uint32_t, 4> open{};
+  uint32_t seq = 0;
+  std::array<uint32_t, 4> counts{};
+  bool seq_known = true;
+  bool counts_known = true;
+  bool closed = false;
+  uint64_t close_cycle = 0;
+  uint64_t release_cycle = 0;
+  std::array<uint64_t, 4> totals{};
+
+  void restart() {
+    words = 0;
+    open = {};
+  }
+
+  void release(uint64_t cycle, uint32_t trig) {
+    release_cycle = cycle;
+    if (length == 0) return;
+    ++words;
+    for (int c = 0; c < 4; ++c)
+      if (trig & (1u << c)) ++open[static_cast<size_t>(c)];
+    if (words < length) return;
+    counts = open;
+    for (int c = 0; c < 4; ++c) totals[static_cast<size_t>(c)] += open[static_cast<size_t>(c)];
+    ++seq;
+    counts_known = true;
+    closed = true;
+    close_cycle = cycle;
+    restart();
+  }
+
+  // A window that closes in the cycle of a RATE_WINDOW write may or may not
+  // be completed, so its sequence number and counts are left unchecked.
+  void write(uint32_t value, uint64_t cycle) {
+    if (closed && close_cycle == cycle) {
+      seq_known = false;
+      counts_known = false;
+    }
+    length = value;
+    restart();
+  }
+
+  bool settling(uint64_t cycle) const { return closed && cycle <= close_cycle + kRateSettle; }
+};
+
+// =============================================================================
+// Options
+// =============================================================================
+struct Options {
+  std::string model;
+  std::string alt_model;
+  std::string events;
+  std::string scores;
+  std::string test = "basic";
+  uint64_t crossings = 20000;
+  uint64_t seed = 1;
+  int mem_latency = 8;
+  int mem_backpressure = 0;
+  bool check = false;
+  bool trace = false;
+  uint64_t max_failures = 20;
+  uint64_t max_cycles = 0;
+};
+
+inline void usage() {
+  std::fprintf(stderr,
+               "usage: etna_sim --model FILE|gen:KIND --events FILE|gen:KIND [--alt-model FILE] [--crossings N] [--check]\n"
+               "                [--seed N] [--scores FILE] [--mem-latency CYCLES] [--mem-backpressure PERCENT]\n"
+               "                [--test NAME] [--max-failures N] [--max-cycles N] [--trace] [+verilator+...]\n");
+}
+
+inline bool parse_options(int argc, char** argv, Options& options) {
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (!arg.empty() && arg[0] == '+') continue;
+    auto value = [&](const char* name) -> std::string {
+      if (i + 1 >= argc) throw std::invalid_argument(std::string(name) + " needs a value");
+      return argv[++i];
+    };
+    auto number = [&](const char* name) -> uint64_t {
+      std::string text = value(name);
+      char* end = nullptr;
+      unsigned long long parsed = std::strtoull(text.c_str(), &end, 0);
+      if (text.empty() || *end) throw std::invalid_argument(std::string(name) + ": '" + text + "' is not a number");
+      return parsed;
+    };
+    if (arg == "--model") options.model = value("--model");
+    else if (arg == "--alt-model") options.alt_model = value("--alt-model");
+    else if (arg == "--events") options.events = value("--events");
+    else if (arg == "--scores") options.scores = value("--scores");
+    else if (arg == "--test") options.test = value("--test");
+    else if (arg == "--crossings") options.crossings = number("--crossings");
+    else if (arg == "--seed") options.seed = number("--seed");
+    else if (arg == "--mem-latency") options.mem_latency = static_cast<int>(number("--mem-latency"));
+    else if (arg == "--mem-backpressure") options.mem_backpressure = static_cast<int>(number("--mem-backpressure"));
+    else if (arg == "--max-failures") options.max_failures = number("--max-failures");
+    else if (arg == "--max-cycles") options.max_cycles = number("--max-cycles");
+    else if (arg == "--check") options.check = true;
+    else if (arg == "--trace") options.trace = true;
+    else if (arg == "--help" || arg == "-h") return false;
+    else throw std::invalid_argument("unknown option " + arg);
+  }
+  if (options.model.empty() || options.events.empty()) throw std::invalid_argument("--model and --events are required");
+  if (options.mem_backpressure < 0 || options.mem_backpressure > 95)
+    throw std::invalid_argument("--mem-backpressure must be 0 to 95");
+  if (options.crossings == 0) throw std::invalid_argument("--crossings must be at least 1");
+  return true;
+}
+
+// =============================================================================
+// Testbench
+// =============================================================================
+struct LoadSpec {
+  std::vector<uint8_t> image;
+  uint32_t base = kImageBase;
+  uint32_t length = 0;  // MODEL_LEN, 0 for the image size
+  uint32_t line = ETN_RST_MODEL_LINE;
+  uint32_t stride = ETN_RST_MODEL_STRIDE;
+  uint32_t inject_offset = 0;
+  uint32_t inject_resp = kRespOkay;
+  bool need_outstanding = false;  // reads must be outstanding at the injected beat
+  int forced_cause = -1;          // cause the scenario causes, such as ABORT
+  std::string label = "load";
+};
+
+class Bench {
+ public:
+  explicit Bench(const Options& options, int argc, char** argv);
+  ~Bench();
+  int run();
+
+ private:
+  // cycle
+  void tick();
+  void fail(uint64_t cycle, const std::string& text);
+  void fail(const std::string& text) { fail(cycle_, text); }
+  void idle(uint64_t cycles);
+  void wait_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
+  void reset(int cycles, const std::function<void()>& before_release = nullptr);
+  void reset_mirror();
+
+  // registers
+  uint32_t read(uint32_t addr);
+  AxilWrite write(uint32_t addr, uint32_t data, uint32_t strb = 0xF, int aw_delay = kAxilRandom,
+                  int w_delay = kAxilRandom);
+  void expect_read(AxilRead& read, uint64_t cycle);
+  void check_read(AxilRead& read, uint64_t cycle);
+  void accept_write(AxilWrite& write, uint64_t cycle);
+  void apply_write(const AxilWrite& write, uint64_t cycle);
+  void check_ids();
+  void check_all_registers();
+  void set_run(bool run);
+
+  // model loads
+  std::vector<uint8_t> gathered(const LoadSpec& spec) const;
+  void begin_load(const LoadSpec& spec);
+  void finish_load();
+  void load(const LoadSpec& spec) {
+    begin_load(spec);
+    finish_load();
+  }
+  void on_irq_rise();
+
+  // traffic
+  void start_stream(int prelock = 0);
+  int64_t crossing() const { return stream_.crossing(cycle_); }
+  void run_to(int64_t crossing);
+  void finish();
+  void clear_counters();
+
+  // inputs
+  void prepare_inputs();
+  std::vector<uint8_t> make_image(const std::string& source, uint64_t seed);
+  LoadSpec good_load() const;
+  LoadSpec second_load(const char* label) const;
+
+  // scenarios
+  void test_basic();
+  void test_regs();
+  void test_prescale();
+  void test_orbit();
+  void test_load_in_run();
+  void test_bad_load();
+  void test_abort();
+  void test_load_twice();
+  void test_stride();
+  void test_reset_mid();
+  void test_rate();
+  void write_scores();
+
+  // spy scenarios (spy_tests.cpp)
+  void add_spy_tests(std::map<std::string, void (Bench::*)()>& tests);
+
+  // playback scenarios (play_tests.cpp)
+  void add_play_tests(std::map<std::string, void (Bench::*)()>& tests);
+
+  Options options_;
+  etn::Params params_;
+  BuildShape shape_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vetn_top> top_;
+  etn::RefModel model_;
+  AxiMem mem_;
+  AxilMaster axil_;
+  EventFile events_;
+  StreamDriver stream_;
+  Checker checker_;
+  std::mt19937_64 rng_;
+
+  std::vector<uint8_t> image_;
+  std::vector<uint8_t> second_image_;
+
+  uint64_t cycle_ = 0;
+  uint64_t max_cycles_ = 0;
+  uint64_t failures_ = 0;
+  bool rst_n_ = false;
+  bool rst_n_before_ = false;
+  bool irq_before_ = false;
+  bool irq_ = false;
+  bool stop_at_limit_ = true;
+
+  // register mirror
+  std::map<uint32_t, uint32_t> rw_;
+  bool model_ok_ = false;
+  std::vector<AxilWrite> accepted_;
+  std::array<bool, 4> prescale_write_{};
+  etn::Counters counters_now_;
+  std::array<uint32_t, kCounters> counter_base_{};
+  bool counter_free_ = false;
+  RateMirror rate_;
+  uint64_t rate_compared_ = 0;
+  uint64_t rate_write_on_release_ = 0;
+
+  // load tracking
+  bool load_running_ = false;
+  bool expect_commit_ = false;
+  int expected_cause_ = ETN_CAUSE_NONE;
+  bool cause_known_ = true;
+  int cause_ = ETN_CAUSE_NONE;
+  bool crc_known_ = true;
+  uint32_t crc_ = 0;
+  uint64_t load_cycle_ = 0;
+  bool committed_ = false;
+  LoadSpec pending_;
+  std::vector<uint8_t> pending_bytes_;
+  uint64_t abort_cycle_ = 0;
+  bool aborted_ = false;
+
+  // hooks
+  std::function<void(const AxilWrite&, uint64_t)> after_accept_;
+
+  // spy state
+
+  // playback state
+};
+
+}  // namespace etna_tb
+
+#endif  // BENCH_H
