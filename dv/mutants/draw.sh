@@ -3,11 +3,12 @@
 # draw.sh : draws planted-fault lines into the mutant table
 # =============================================================================
 #
-# Usage: dv/mutants/draw.sh [SEED] [COUNT], from anywhere in the repository.
-# Every draw appends COUNT rows (half control, half datapath) to
+# Usage: dv/mutants/draw.sh [SEED] [COUNT] [FILE ...], from anywhere in the
+# repository. Every draw appends COUNT rows (half control, half datapath) to
 # dv/mutants/mutants.tsv and never rewrites a row that is already there. A
 # later draw needs a new SEED, and lines already in the table are not drawn
-# again.
+# again. FILE limits the draw to those units, for units added after the
+# first draw.
 
 set -euo pipefail
 
@@ -16,6 +17,7 @@ cd "$root"
 
 seed=${1:-etna-mutants-1}
 count=${2:-30}
+shift $(($# < 2 ? $# : 2))
 table=dv/mutants/mutants.tsv
 work=build/mutants/draw
 per_file=2
@@ -233,8 +235,10 @@ stream() {
 # -----------------------------------------------------------------------------
 # Library-cell wrappers and RAM wrappers are left out, and so are the package
 # and the interfaces, which hold no logic of their own.
+[[ $# -gt 0 ]] || set -- rtl/etn_*.sv
 units=()
-for path in rtl/etn_*.sv; do
+for path in "$@"; do
+  [[ -f $path ]] || { echo "draw.sh: no unit $path"; exit 1; }
   case $path in
     rtl/etn_pkg.sv | rtl/*_if.sv | rtl/etn_ram_*.sv | rtl/etn_clock_gate.sv) ;;
     *) units+=("$path") ;;
@@ -251,6 +255,10 @@ test_of() {
       echo "list F16_E4_D4_C1 regs_f16_e4_d4_c1" ;;
     rtl/etn_event_in.sv)
       echo "list F16_E4_D4_C1 ops_f16_e4_d4_c1" ;;
+    rtl/etn_spy.sv | rtl/etn_spy_capture.sv | rtl/etn_spy_writer.sv)
+      echo "list F16_E4_D4_C1 spy_full_f16_e4_d4_c1" ;;
+    rtl/etn_playback.sv)
+      echo "list F16_E4_D4_C1 play_contig_f16" ;;
     *)
       echo "list F16_E4_D4_C1 build_f16_e4_d4_c1" ;;
   esac
