@@ -7,6 +7,7 @@ interface etn_axi_rd_if;
 
   logic                  arvalid;
   logic                  arready;
+  logic                  arshown;
   logic [AXI_ADDR_W-1:0] araddr;
   logic [ AXI_LEN_W-1:0] arlen;
   logic                  rvalid;
@@ -17,6 +18,7 @@ interface etn_axi_rd_if;
   modport mgr(
       output arvalid,
       input arready,
+      input arshown,
       output araddr,
       output arlen,
       input rvalid,
@@ -27,6 +29,7 @@ interface etn_axi_rd_if;
   modport sub(
       input arvalid,
       output arready,
+      output arshown,
       input araddr,
       input arlen,
       output rvalid,

@@ -16,6 +16,13 @@ interface etn_axi_wr_if;
   logic                  bvalid;
   logic [           1:0] bresp;
 
+  // Beat comes from the source buffer, carried with wdata
+  logic                  wline;
+
+  // One cycle high in the cycle after a beat with wline set is accepted at
+  // the pins (WVALID and WREADY high), once for every such beat
+  logic                  wline_done;
+
   modport mgr(
       output awvalid,
       input awready,
@@ -25,6 +32,8 @@ interface etn_axi_wr_if;
       input wready,
       output wdata,
       output wlast,
+      output wline,
+      input wline_done,
       input bvalid,
       input bresp
   );
@@ -37,6 +46,8 @@ interface etn_axi_wr_if;
       output wready,
       input wdata,
       input wlast,
+      input wline,
+      output wline_done,
       output bvalid,
       output bresp
   );

@@ -42,6 +42,43 @@ interface etn_csr_if;
   logic                                     trig_valid;
   logic        [           MAX_CLASSES-1:0] trig_bits;
 
+  // spy control
+  logic                                     spy_en;
+  logic                                     spy_score;
+  logic                                     spy_park_mode;
+  logic        [            AXI_ADDR_W-1:0] spy_base;
+  logic        [            AXI_ADDR_W-1:0] spy_stride;
+  logic        [         FRAME_LINES_W-1:0] spy_lines;
+  logic        [         FRAME_COUNT_W-1:0] spy_frames;
+  logic        [         FRAME_STORE_W-1:0] spy_park;
+  logic        [            AXI_ADDR_W-1:0] spy_stat_base;
+
+  // spy status and events
+  logic        [                      31:0] spy_frame;
+  logic                                     spy_busy;
+  logic                                     spy_skip;
+  logic                                     spy_start;
+  logic                                     spy_done;
+  logic                                     spy_err;
+
+  // playback control
+  logic                                     play_en;
+  logic                                     play_park_mode;
+  logic        [            AXI_ADDR_W-1:0] play_base;
+  logic        [            AXI_ADDR_W-1:0] play_stride;
+  logic        [         FRAME_LINES_W-1:0] play_lines;
+  logic        [         FRAME_COUNT_W-1:0] play_frames;
+  logic        [         FRAME_STORE_W-1:0] play_park;
+
+  // playback status and events
+  logic        [                      31:0] play_frame;
+  logic                                     play_src;
+  logic                                     play_busy;
+  logic                                     play_miss;
+  logic                                     play_start;
+  logic                                     play_done;
+  logic                                     play_err;
+
   modport regs(
       output run,
       output orbit_len,
@@ -71,7 +108,36 @@ interface etn_csr_if;
       input err_stray,
       input err_orbit,
       input trig_valid,
-      input trig_bits
+      input trig_bits,
+      output spy_en,
+      output spy_score,
+      output spy_park_mode,
+      output spy_base,
+      output spy_stride,
+      output spy_lines,
+      output spy_frames,
+      output spy_park,
+      output spy_stat_base,
+      input spy_frame,
+      input spy_busy,
+      input spy_skip,
+      input spy_start,
+      input spy_done,
+      input spy_err,
+      output play_en,
+      output play_park_mode,
+      output play_base,
+      output play_stride,
+      output play_lines,
+      output play_frames,
+      output play_park,
+      input play_frame,
+      input play_src,
+      input play_busy,
+      input play_miss,
+      input play_start,
+      input play_done,
+      input play_err
   );
 
   modport event_in(
@@ -108,4 +174,39 @@ interface etn_csr_if;
   );
 
   modport seq(output trig_valid, output trig_bits);
+
+  modport spy(
+      input spy_en,
+      input spy_score,
+      input spy_park_mode,
+      input spy_base,
+      input spy_stride,
+      input spy_lines,
+      input spy_frames,
+      input spy_park,
+      input spy_stat_base,
+      output spy_frame,
+      output spy_busy,
+      output spy_skip,
+      output spy_start,
+      output spy_done,
+      output spy_err
+  );
+
+  modport playback(
+      input play_en,
+      input play_park_mode,
+      input play_base,
+      input play_stride,
+      input play_lines,
+      input play_frames,
+      input play_park,
+      output play_frame,
+      output play_src,
+      output play_busy,
+      output play_miss,
+      output play_start,
+      output play_done,
+      output play_err
+  );
 endinterface : etn_csr_if

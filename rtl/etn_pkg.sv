@@ -199,6 +199,28 @@ package etn_pkg;
   localparam int AXI_BEAT_B = 16;
   localparam int AXI_PAGE_B = 4096;
 
+  // ---------------------------------------------------------------------------
+  // Spy and playback
+  // ---------------------------------------------------------------------------
+  localparam int FRAME_LINES_W = 16;  // SPY_LINES, PLAY_LINES
+  localparam int FRAME_COUNT_W = 6;  // SPY_FRAMES, PLAY_FRAMES, 1 to 32
+  localparam int FRAME_STORE_W = 5;  // SPY_PARK, PLAY_PARK, ring position
+  localparam int MAX_FRAMES = 32;
+  localparam int SPY_BUF_BEATS = 256;
+  localparam int SPY_MAX_BURSTS = 32;  // write responses outstanding
+  localparam int T_ADMIT = T_FEAT;  // spy admission cycle of a crossing
+  localparam int PLAY_BUF_LINES = 32;
+  localparam int PLAY_SWITCH_LINES = 24;
+  localparam int PLAY_AVAIL = 2;  // R beat at the pins to line buffered
+  localparam int STAT_FRAME = 0;  // spy status record fields
+  localparam int STAT_BX = 32;
+  localparam int STAT_ORBIT = 44;
+  localparam int STAT_LINES = 64;
+  localparam int STAT_TRUNC = 80;
+  localparam int STAT_WERR = 81;
+  localparam int STAT_SCORES = 82;
+  localparam int STAT_PARKED = 83;
+
   localparam logic [AXI_ID_W-1:0] ID_LOADER = 4'd0;
   localparam logic [AXI_ID_W-1:0] ID_PLAY = 4'd1;
   localparam logic [AXI_ID_W-1:0] ID_SPY = 4'd2;

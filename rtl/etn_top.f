@@ -11,6 +11,7 @@ rtl/etn_load_if.sv
 rtl/etn_csr_if.sv
 rtl/etn_axi_rd_if.sv
 rtl/etn_axi_wr_if.sv
+rtl/etn_play_if.sv
 rtl/etn_ram_sp.sv
 rtl/etn_ram_1r1w.sv
 rtl/etn_clock_gate.sv
@@ -28,6 +29,10 @@ rtl/etn_decision.sv
 rtl/etn_latency_seq.sv
 rtl/etn_crc32.sv
 rtl/etn_model_loader.sv
+rtl/etn_spy_capture.sv
+rtl/etn_spy_writer.sv
+rtl/etn_spy.sv
+rtl/etn_playback.sv
 rtl/etn_axi_port.sv
 rtl/etn_axil_sub.sv
 rtl/etn_regs.sv

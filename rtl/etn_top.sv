@@ -106,6 +106,7 @@ module etn_top
   etn_axi_rd_if loader_rd ();
   etn_axi_rd_if play_rd ();
   etn_axi_wr_if spy_wr ();
+  etn_play_if play_line ();
 
   // ---------------------------------------------------------------------------
   // Event input and timebase
@@ -122,6 +123,7 @@ module etn_top
       .s_axis_tlast (s_axis_tlast),
       .csr          (csr.event_in),
       .timebase     (timebase.src),
+      .play         (play_line.dst),
       .feat         (feat.src),
       .meta         (xing_meta.src)
   );
@@ -232,16 +234,32 @@ module etn_top
       .load (load.src)
   );
 
-  // Spy and playback are not built yet, so their AXI4 sources stay idle
-  assign play_rd.arvalid = 1'b0;
-  assign play_rd.araddr  = '0;
-  assign play_rd.arlen   = '0;
-  assign spy_wr.awvalid  = 1'b0;
-  assign spy_wr.awaddr   = '0;
-  assign spy_wr.awlen    = '0;
-  assign spy_wr.wvalid   = 1'b0;
-  assign spy_wr.wdata    = '0;
-  assign spy_wr.wlast    = 1'b0;
+  // ---------------------------------------------------------------------------
+  // Spy and playback
+  // ---------------------------------------------------------------------------
+  etn_spy #(
+      .FEATURES(FEATURES)
+  ) u_spy (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .timebase(timebase.dst),
+      .feat    (feat.dst),
+      .meta    (xing_meta.dst),
+      .word    (released.dst),
+      .csr     (csr.spy),
+      .axi     (spy_wr.mgr)
+  );
+
+  etn_playback #(
+      .FEATURES(FEATURES)
+  ) u_playback (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .timebase(timebase.dst),
+      .csr     (csr.playback),
+      .axi     (play_rd.mgr),
+      .play    (play_line.src)
+  );
 
   etn_axi_port u_axi_port (
       .clk          (clk),
