@@ -50,7 +50,8 @@ module etn_axi_port
 );
 
   localparam int AwSliceW = AXI_ADDR_W + AXI_LEN_W;
-  localparam int WSliceW = AXI_DATA_W + 1;
+  localparam int WSliceW = AXI_DATA_W + 2;
+  localparam int AheadW = $clog2(SPY_MAX_BURSTS + 1);
   localparam int OutstW = $clog2(AXI_MAX_OUTST + 1);
   localparam int SliceDepth = 2;
   localparam int SliceCountW = $clog2(SliceDepth + 1);
@@ -91,6 +92,8 @@ module etn_axi_port
   assign m_axi_arprot = 3'd0;
 
   assign loader_rd.arready = ar_done && !show_play;
+  assign loader_rd.arshown = m_axi_arvalid && !show_play;
+  assign play_rd.arshown = m_axi_arvalid && show_play;
   assign play_rd.arready = ar_done && show_play;
 
   always_ff @(posedge clk) begin
@@ -163,6 +166,7 @@ module etn_axi_port
   logic [    WSliceW-1:0] w_head;
   logic                   w_empty;
   logic                   w_full;
+  logic                   w_line;
 
   // verilator lint_off UNUSEDSIGNAL
   // Slice fill levels are not needed, full and empty are enough
@@ -192,7 +196,7 @@ module etn_axi_port
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (spy_wr.wvalid && !w_full),
-      .push_data({spy_wr.wdata, spy_wr.wlast}),
+      .push_data({spy_wr.wdata, spy_wr.wlast, spy_wr.wline}),
       .pop      (w_pop),
       .pop_data (w_head),
       .empty    (w_empty),
@@ -212,10 +216,37 @@ module etn_axi_port
   assign m_axi_awcache = AXI_CACHE_MOD;
   assign m_axi_awprot = 3'd0;
 
-  assign m_axi_wvalid = rst_n && !w_empty;
+  // ---------------------------------------------------------------------------
+  // Write data after its address
+  // ---------------------------------------------------------------------------
+  logic [AheadW-1:0] aw_ahead;
+  logic [AheadW-1:0] aw_ahead_next;
+  logic              w_open;
+
+  // A W beat goes to the pins only once the AW of its burst was accepted in an
+  // earlier cycle. The gate is a flop, so WVALID does not wait on AWREADY
+  // combinationally.
+  assign aw_ahead_next = aw_ahead + AheadW'(aw_pop) - AheadW'(w_pop && m_axi_wlast);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ahead <= '0;
+      w_open   <= 1'b0;
+    end else begin
+      aw_ahead <= aw_ahead_next;
+      w_open   <= (aw_ahead_next != '0);
+    end
+  end
+
+  assign m_axi_wvalid = rst_n && !w_empty && w_open;
   assign w_pop = m_axi_wvalid && m_axi_wready;
-  assign {m_axi_wdata, m_axi_wlast} = w_head;
+  assign {m_axi_wdata, m_axi_wlast, w_line} = w_head;
   assign m_axi_wstrb = '1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) spy_wr.wline_done <= 1'b0;
+    else spy_wr.wline_done <= w_pop && w_line;
+  end
 
   // ---------------------------------------------------------------------------
   // Write response routing

@@ -9,6 +9,7 @@ module etn_axi_port_sva
     input logic                  rst_n,
     input logic                  loader_arvalid,
     input logic                  loader_arready,
+    input logic                  loader_arshown,
     input logic [AXI_ADDR_W-1:0] loader_araddr,
     input logic [ AXI_LEN_W-1:0] loader_arlen,
     input logic                  play_arvalid,
@@ -42,7 +43,18 @@ module etn_axi_port_sva
     input logic [  AXI_ID_W-1:0] m_axi_rid,
     input logic                  m_axi_rlast,
     input logic                  m_axi_rvalid,
-    input logic                  m_axi_rready
+    input logic                  m_axi_rready,
+    input logic                  spy_awvalid,
+    input logic                  spy_awready,
+    input logic [AXI_ADDR_W-1:0] spy_awaddr,
+    input logic [ AXI_LEN_W-1:0] spy_awlen,
+    input logic                  spy_wvalid,
+    input logic                  spy_wready,
+    input logic [AXI_DATA_W-1:0] spy_wdata,
+    input logic                  spy_wlast,
+    input logic                  spy_wline,
+    input logic                  w_line,
+    input logic                  wline_done
 );
 
   localparam int PageBeats = AXI_PAGE_B / AXI_BEAT_B;
@@ -90,11 +102,24 @@ module etn_axi_port_sva
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
 
+  // The loader may withdraw a request the pins have not shown yet
   a_loader_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      loader_arvalid && !loader_arready |=> loader_arvalid &&
+      loader_arvalid && !loader_arready && loader_arshown |=> loader_arvalid &&
       $stable(
       {loader_araddr, loader_arlen}
+  ));
+
+  a_spy_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spy_awvalid && !spy_awready |=> spy_awvalid && $stable(
+      {spy_awaddr, spy_awlen}
+  ));
+
+  a_spy_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spy_wvalid && !spy_wready |=> spy_wvalid && $stable(
+      {spy_wdata, spy_wlast, spy_wline}
   ));
 
   a_play_ar_stable :
@@ -196,6 +221,66 @@ module etn_axi_port_sva
       r_done && r_known && queue_fill[r_source] > 0 |->
       m_axi_rlast == (beat_count[r_source] == int'(burst_len[r_source][queue_head[r_source]])));
 
+  // ---------------------------------------------------------------------------
+  // Write bursts, W after AW and WLAST
+  // ---------------------------------------------------------------------------
+  localparam int Writes = 2 * SPY_MAX_BURSTS;
+  localparam int WritesW = $clog2(Writes);
+
+  logic                 aw_done;
+  logic                 w_done;
+  logic [AXI_LEN_W-1:0] write_len   [Writes];
+  logic [  WritesW-1:0] write_head;
+  int                   write_fill;
+  int                   write_beat;
+  logic                 line_beat_q;
+
+  assign aw_done = m_axi_awvalid && m_axi_awready;
+  assign w_done  = m_axi_wvalid && m_axi_wready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_head <= '0;
+      write_fill <= 0;
+      write_beat <= 0;
+    end else begin
+      write_fill <= write_fill + int'(aw_done) - int'(w_done && m_axi_wlast);
+      if (aw_done) write_len[write_head+WritesW'(write_fill)] <= m_axi_awlen;
+      if (w_done) begin
+        if (m_axi_wlast) begin
+          write_beat <= 0;
+          write_head <= write_head + 1'b1;
+        end else begin
+          write_beat <= write_beat + 1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    line_beat_q <= rst_n && w_done && w_line;
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> write_fill > 0 || aw_done);
+
+  a_writes_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) write_fill < Writes);
+
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_done && write_fill > 0 |-> m_axi_wlast == (write_beat == int'(write_len[write_head])));
+
+  a_w_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_done && write_fill > 0 |-> write_beat <= int'(write_len[write_head]));
+
+  a_wline_done :
+  assert property (@(posedge clk) disable iff (!rst_n) wline_done == line_beat_q);
+
+  a_wline_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !wline_done);
+
 endmodule : etn_axi_port_sva
 
 bind etn_axi_port etn_axi_port_sva u_etn_axi_port_sva (
@@ -203,6 +288,7 @@ bind etn_axi_port etn_axi_port_sva u_etn_axi_port_sva (
     .rst_n         (rst_n),
     .loader_arvalid(loader_rd.arvalid),
     .loader_arready(loader_rd.arready),
+    .loader_arshown(loader_rd.arshown),
     .loader_araddr (loader_rd.araddr),
     .loader_arlen  (loader_rd.arlen),
     .play_arvalid  (play_rd.arvalid),
@@ -236,5 +322,16 @@ bind etn_axi_port etn_axi_port_sva u_etn_axi_port_sva (
     .m_axi_rid     (m_axi_rid),
     .m_axi_rlast   (m_axi_rlast),
     .m_axi_rvalid  (m_axi_rvalid),
-    .m_axi_rready  (m_axi_rready)
+    .m_axi_rready  (m_axi_rready),
+    .spy_awvalid   (spy_wr.awvalid),
+    .spy_awready   (spy_wr.awready),
+    .spy_awaddr    (spy_wr.awaddr),
+    .spy_awlen     (spy_wr.awlen),
+    .spy_wvalid    (spy_wr.wvalid),
+    .spy_wready    (spy_wr.wready),
+    .spy_wdata     (spy_wr.wdata),
+    .spy_wlast     (spy_wr.wlast),
+    .spy_wline     (spy_wr.wline),
+    .w_line        (w_line),
+    .wline_done    (spy_wr.wline_done)
 );
