@@ -20,6 +20,7 @@ module etn_event_in
     input logic              s_axis_tlast,
 
     etn_csr_if.event_in csr,
+    etn_play_if.dst     play,
     etn_time_if.src     timebase,
     etn_feat_if.src     feat,
     etn_meta_if.src     meta
@@ -145,15 +146,41 @@ module etn_event_in
   } frame_state_e;
 
   // Event source, the point where a playback line would be selected
+  logic              play_q;
+  logic              play_now;
+  logic              play_beat;
+  logic              stream_beat;
   logic              src_valid;
   logic [WORD_W-1:0] src_data;
   logic              src_sof;
   logic              src_last;
 
-  assign src_valid = s_axis_tvalid;
-  assign src_data  = s_axis_tdata;
-  assign src_sof   = s_axis_tuser;
-  assign src_last  = s_axis_tlast;
+  // The source is chosen at cycle 0 for the whole crossing
+  assign play.start = crossing_start;
+  assign play.take  = crossing_start && play.source;
+  assign play_now   = crossing_start ? play.source : play_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) play_q <= 1'b0;
+    else if (crossing_start) play_q <= play.source;
+  end
+
+  assign src_valid   = s_axis_tvalid && !play_now;
+  assign src_sof     = s_axis_tuser;
+  assign src_last    = s_axis_tlast;
+  assign play_beat   = |play.bank;
+  assign stream_beat = !play_beat;
+
+  // One AND-OR cell a bit selects the stream or a playback buffer bank, which
+  // also spares the bank select behind a single deep buffer.
+  for (genvar i = 0; i < WORD_W; i++) begin : g_src_data
+    etn_and_or3 u_bit (
+        .term_a({stream_beat, s_axis_tdata[i], 1'b1}),
+        .term_b({play.bank[0], play.data[0][i], 1'b1}),
+        .term_c({play.bank[1], play.data[1][i], 1'b1}),
+        .out   (src_data[i])
+    );
+  end
 
   frame_state_e              frame_q;
   frame_state_e              frame_next;
@@ -191,6 +218,18 @@ module etn_event_in
     hit_missing   = 1'b0;
     hit_extra     = 1'b0;
     hit_stray     = 1'b0;
+
+    // Playback line, its status fixed at cycle 0
+    if (play.take) begin
+      taken_next  = 1'b1;
+      status_next = play.line_ok ? EV_VALID : EV_PLAY_MISS;
+      frame_next  = FR_IDLE;
+    end
+
+    if (play_beat) begin
+      store      = 1'b1;
+      store_beat = play.beat;
+    end
 
     if (active && src_valid) begin
       // SOF closes an open event
@@ -309,7 +348,7 @@ module etn_event_in
       label_q.status    <= window_status;
       label_q.run       <= run_q;
       label_q.orbit_err <= orbit_flag_q || orbit_event;
-      label_q.playback  <= 1'b0;
+      label_q.playback  <= play_q;
     end
   end
 

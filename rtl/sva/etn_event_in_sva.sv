@@ -30,6 +30,14 @@ module etn_event_in_sva
     input logic                   meta_valid,
     input logic       [TAG_W-1:0] meta_tag,
     input ev_status_e             meta_status,
+    input logic                   meta_playback,
+
+    // playback link
+    input logic play_start,
+    input logic play_take,
+    input logic play_source,
+    input logic play_line_ok,
+    input logic play_beat_valid,
 
     // error pulses
     input logic err_short,
@@ -56,9 +64,17 @@ module etn_event_in_sva
   int unsigned orbit_pulses_q;
   logic        any_error;
 
+  logic        cycle0;
+  logic        play_now;
+  logic        play_q;
+  logic        play_ok_q;
+  logic        prior_play_q;
+  logic        prior_ok_q;
+  logic        input_error;
+
   assign prior_crossing = crossing_q - 1;
-  assign any_error = err_short || err_long || err_late || err_missing || err_extra || err_stray
-      || err_orbit;
+  assign input_error = err_short || err_long || err_late || err_missing || err_extra || err_stray;
+  assign any_error = input_error || err_orbit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -73,6 +89,24 @@ module etn_event_in_sva
     end else begin
       phase_q <= (phase_q == CrossingCycles - 1) ? 0 : phase_q + 1;
       if (phase_q == CrossingCycles - 1) crossing_q <= crossing_q + 1;
+    end
+  end
+
+  // Source of the crossing in the window and of the one before it
+  assign cycle0   = seen_q ? (phase_q == 0) : orbit;
+  assign play_now = cycle0 ? play_source : play_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      play_q       <= 1'b0;
+      play_ok_q    <= 1'b0;
+      prior_play_q <= 1'b0;
+      prior_ok_q   <= 1'b0;
+    end else if (cycle0) begin
+      play_q       <= play_source;
+      play_ok_q    <= play_line_ok;
+      prior_play_q <= play_q;
+      prior_ok_q   <= play_ok_q;
     end
   end
 
@@ -157,6 +191,33 @@ module etn_event_in_sva
     feat_valid && status_known_q && status_q != EV_VALID |-> feat_data == '0);
 
   // ---------------------------------------------------------------------------
+  // Playback crossings
+  // ---------------------------------------------------------------------------
+  a_play_start :
+  assert property (@(posedge clk) disable iff (!rst_n) play_start == cycle0);
+
+  a_play_take :
+  assert property (@(posedge clk) disable iff (!rst_n) play_take == (cycle0 && play_source));
+
+  // Error pulses trail their cycle by one, so a playback crossing shows none
+  // from its cycle 1 to the next cycle 0.
+  a_play_no_input_error :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(play_now) |-> !input_error);
+
+  a_play_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    play_beat_valid |-> play_now && !cycle0 && play_ok_q);
+
+  a_meta_play :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    meta_valid |-> meta_playback == prior_play_q);
+
+  a_meta_play_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    meta_valid |-> prior_play_q ? (meta_status == (prior_ok_q ? EV_VALID : EV_PLAY_MISS))
+        : (meta_status != EV_PLAY_MISS));
+
+  // ---------------------------------------------------------------------------
   // Orbit errors
   // ---------------------------------------------------------------------------
   a_orbit_once :
@@ -168,28 +229,34 @@ endmodule : etn_event_in_sva
 bind etn_event_in etn_event_in_sva #(
     .FEATURES(FEATURES)
 ) u_etn_event_in_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .orbit      (orbit),
-    .locked     (timebase.locked),
-    .phase      (timebase.phase),
-    .xseq       (timebase.xseq),
-    .bank       (timebase.bank),
-    .age        (timebase.age),
-    .feat_valid (feat.valid),
-    .feat_beat  (feat.beat),
-    .feat_last  (feat.last),
-    .feat_data  (feat.data),
-    .feat_tag   (feat.tag),
-    .feat_bank  (feat.bank),
-    .meta_valid (meta.valid),
-    .meta_tag   (meta.tag),
-    .meta_status(meta.meta.status),
-    .err_short  (csr.err_short),
-    .err_long   (csr.err_long),
-    .err_late   (csr.err_late),
-    .err_missing(csr.err_missing),
-    .err_extra  (csr.err_extra),
-    .err_stray  (csr.err_stray),
-    .err_orbit  (csr.err_orbit)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .orbit          (orbit),
+    .locked         (timebase.locked),
+    .phase          (timebase.phase),
+    .xseq           (timebase.xseq),
+    .bank           (timebase.bank),
+    .age            (timebase.age),
+    .feat_valid     (feat.valid),
+    .feat_beat      (feat.beat),
+    .feat_last      (feat.last),
+    .feat_data      (feat.data),
+    .feat_tag       (feat.tag),
+    .feat_bank      (feat.bank),
+    .meta_valid     (meta.valid),
+    .meta_tag       (meta.tag),
+    .meta_status    (meta.meta.status),
+    .meta_playback  (meta.meta.playback),
+    .play_start     (play.start),
+    .play_take      (play.take),
+    .play_source    (play.source),
+    .play_line_ok   (play.line_ok),
+    .play_beat_valid(|play.bank),
+    .err_short      (csr.err_short),
+    .err_long       (csr.err_long),
+    .err_late       (csr.err_late),
+    .err_missing    (csr.err_missing),
+    .err_extra      (csr.err_extra),
+    .err_stray      (csr.err_stray),
+    .err_orbit      (csr.err_orbit)
 );

@@ -1,0 +1,285 @@
+// =============================================================================
+// etn_playback_sva.sv : playback buffer, read and hand-over checks
+// =============================================================================
+
+module etn_playback_sva
+  import etn_pkg::*;
+#(
+    parameter int FEATURES = DEF_FEATURES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // control
+    input logic play_en,
+    input logic play_busy,
+    input logic play_src,
+    input logic play_miss,
+    input logic play_err,
+    input logic enable,
+    input logic live,
+
+    // read port
+    input logic                  arvalid,
+    input logic                  arready,
+    input logic [AXI_ADDR_W-1:0] araddr,
+    input logic [ AXI_LEN_W-1:0] arlen,
+    input logic                  rvalid,
+    input logic                  rlast,
+
+    // buffer accounting
+    input logic [5:0] reserved,
+    input logic [5:0] buffered,
+    input logic [5:0] owed,
+    input logic [4:0] in_flight,
+    input logic       issue,
+    input logic [3:0] issue_lines,
+    input logic       skip,
+    input logic [1:0] debt,
+
+    // event input link
+    input logic              start,
+    input logic              take,
+    input logic              source,
+    input logic              line_ok,
+    input logic              beat_valid,
+    input logic [BEAT_W-1:0] beat
+);
+
+  localparam int BEATS = beats_of(FEATURES);
+  localparam int CrossingCycles = XING_CYCLES;
+
+  // ---------------------------------------------------------------------------
+  // Own count of requested beats and reads since the enable
+  // ---------------------------------------------------------------------------
+  logic ar_waiting;
+  logic new_request;
+  logic ar_done;
+  logic read_end;
+  int   reads_out;
+  int   beats_out;
+  int   since_take;
+  int   beats_due;
+  int   next_beat;
+  int   lines_taken;
+  int   lines_passed;
+
+  assign new_request = arvalid && !ar_waiting;
+  assign ar_done     = arvalid && arready;
+  assign read_end    = rvalid && rlast;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_waiting <= 1'b0;
+      reads_out  <= 0;
+    end else begin
+      ar_waiting <= arvalid && !arready;
+      reads_out  <= reads_out + int'(ar_done) - int'(read_end);
+    end
+  end
+
+  // Beats asked for but not yet returned, a waiting request included
+  always_ff @(posedge clk) begin
+    if (!rst_n || enable) begin
+      beats_out <= 0;
+    end else begin
+      beats_out <= beats_out + (new_request ? int'(arlen) + 1 : 0) - int'(rvalid);
+    end
+  end
+
+  // Beats handed to the event input after each take
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_take <= CrossingCycles;
+      beats_due  <= 0;
+      next_beat  <= 0;
+    end else begin
+      if (take) begin
+        since_take <= 1;
+        beats_due  <= line_ok ? BEATS : 0;
+        next_beat  <= 0;
+      end else begin
+        if (since_take < CrossingCycles) since_take <= since_take + 1;
+        if (beat_valid) begin
+          beats_due <= beats_due - 1;
+          next_beat <= next_beat + 1;
+        end
+      end
+    end
+  end
+
+  // Lines taken and lines passed by the reader, read or skipped, since the
+  // enable, both in ring order
+  always_ff @(posedge clk) begin
+    if (!rst_n || enable) begin
+      lines_taken  <= 0;
+      lines_passed <= 0;
+    end else begin
+      lines_taken  <= lines_taken + int'(take);
+      lines_passed <= lines_passed + (issue ? int'(issue_lines) : 0) + int'(skip);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer occupancy and reservation
+  // ---------------------------------------------------------------------------
+  a_reserved_max :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved <= 6'(PLAY_BUF_LINES));
+
+  a_buffered_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) buffered + owed <= reserved);
+
+  a_owed_or_buffered :
+  assert property (@(posedge clk) disable iff (!rst_n) !(owed != '0 && buffered != '0));
+
+  // Lines not yet buffered cover every beat still due on R
+  a_reserve_covers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live |-> (int'(reserved) - int'(buffered)) * BEATS >= beats_out);
+
+  a_issue_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> int'(reserved) + int'(issue_lines) <= PLAY_BUF_LINES);
+
+  a_issue_live :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> live);
+
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight <= 5'(AXI_MAX_OUTST) && int'(in_flight) == reads_out);
+
+  // Lines are taken ahead of their reads only once every reserved line is
+  a_debt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      debt != '0 |-> buffered == '0 && reserved == owed);
+
+  a_debt_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) debt != '1);
+
+  // ---------------------------------------------------------------------------
+  // Catch-up, a line skipped only once taken and never read after that
+  // ---------------------------------------------------------------------------
+  a_skip_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) skip |-> live && lines_passed < lines_taken);
+
+  a_skip_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(skip && issue));
+
+  a_issue_untaken :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> lines_passed >= lines_taken);
+
+  a_debt_count :
+  assert property (@(posedge clk) disable iff (!rst_n) debt != '0 |-> int'(debt) + int'($past(
+      take
+  )) == lines_taken - lines_passed);
+
+  // ---------------------------------------------------------------------------
+  // Enable and drain
+  // ---------------------------------------------------------------------------
+  a_enable_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable |-> !arvalid && reads_out == int'(read_end));
+
+  a_enable_set :
+  assert property (@(posedge clk) disable iff (!rst_n) enable |-> play_en && play_busy);
+
+  a_busy_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arvalid || reads_out > int'(read_end)) |-> play_busy);
+
+  a_new_request_live :
+  assert property (@(posedge clk) disable iff (!rst_n) new_request |-> play_en);
+
+  // ---------------------------------------------------------------------------
+  // Lines handed over, one per crossing while playback is the source
+  // ---------------------------------------------------------------------------
+  a_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take == (start && source));
+
+  a_source_live :
+  assert property (@(posedge clk) disable iff (!rst_n) source |-> live);
+
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take [* CrossingCycles - 1]);
+
+  a_play_src :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> play_src == source);
+
+  a_beat_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> beats_due > 0 && since_take >= 2 && since_take < CrossingCycles
+          && int'(beat) == next_beat);
+
+  a_beats_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_take == CrossingCycles - 1 |-> beats_due == int'(beat_valid));
+
+  a_miss_error :
+  assert property (@(posedge clk) disable iff (!rst_n) play_miss |-> play_err);
+
+  a_miss_take :
+  assert property (@(posedge clk) disable iff (!rst_n) play_miss |-> $past(take && !line_ok));
+
+  // ---------------------------------------------------------------------------
+  // Read requests
+  // ---------------------------------------------------------------------------
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      araddr
+  ) && $stable(
+      arlen
+  ));
+
+  a_ar_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> arlen < AXI_LEN_W'(AXI_MAX_BEATS));
+
+  a_ar_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> 9'(araddr[11:4]) + 9'(arlen) < 9'(AXI_PAGE_B / AXI_BEAT_B));
+
+  // Whole lines, or one side of a line split at a 4 KB boundary
+  a_ar_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> (int'(arlen) + 1) % BEATS == 0
+          || 9'(araddr[11:4]) + 9'(arlen) == 9'(AXI_PAGE_B / AXI_BEAT_B - 1)
+          || (araddr[11:4] == '0 && int'(arlen) + 1 < BEATS));
+
+  a_ar_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> araddr[3:0] == 4'd0);
+
+endmodule : etn_playback_sva
+
+bind etn_playback etn_playback_sva #(
+    .FEATURES(FEATURES)
+) u_etn_playback_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .play_en    (csr.play_en),
+    .play_busy  (csr.play_busy),
+    .play_src   (csr.play_src),
+    .play_miss  (csr.play_miss),
+    .play_err   (csr.play_err),
+    .enable     (enable),
+    .live       (live),
+    .arvalid    (axi.arvalid),
+    .arready    (axi.arready),
+    .araddr     (axi.araddr),
+    .arlen      (axi.arlen),
+    .rvalid     (axi.rvalid),
+    .rlast      (axi.rlast),
+    .reserved   (6'(reserved_q)),
+    .buffered   (6'(buffered_q)),
+    .owed       (6'(owed_q)),
+    .in_flight  (5'(in_flight_q)),
+    .issue      (issue),
+    .issue_lines(4'(grp_lines_q)),
+    .skip       (skip),
+    .debt       (2'(debt_q)),
+    .start      (play.start),
+    .take       (play.take),
+    .source     (play.source),
+    .line_ok    (play.line_ok),
+    .beat_valid (|play.bank),
+    .beat       (play.beat)
+);
