@@ -76,6 +76,7 @@ module etn_model_loader
   logic         [AddrBeatW-1:0] ar_addr;
   logic         [          3:0] ar_len;
   logic                         ar_valid;
+  logic                         ar_drop;
 
   // word position
   img_section_e                 section;
@@ -212,6 +213,12 @@ module etn_model_loader
   assign issue = live && (total_left != '0) && (issued != OutstW'(AXI_MAX_OUTST)) &&
       (!ar_valid || axi.arready) && !beat_fail && !csr.abort_req;
 
+  // A request that the port has not yet put on the pins is withdrawn once the
+  // load ends, so a read waiting behind playback is never issued after an
+  // error. A request already on the pins stays until it is accepted.
+  assign ar_drop = ar_valid && !axi.arready && !axi.arshown &&
+      ((state == LS_DRAIN) || beat_fail || abort_take);
+
   // ---------------------------------------------------------------------------
   // Address generator
   // ---------------------------------------------------------------------------
@@ -257,10 +264,10 @@ module etn_model_loader
         ar_valid <= 1'b1;
         ar_addr  <= next_addr;
         ar_len   <= 4'(burst_beats - 5'd1);
-      end else if (axi.arready) begin
+      end else if (axi.arready || ar_drop) begin
         ar_valid <= 1'b0;
       end
-      issued <= issued + OutstW'(issue) - OutstW'(beat && axi.rlast);
+      issued <= issued + OutstW'(issue) - OutstW'(beat && axi.rlast) - OutstW'(ar_drop);
     end
   end
 

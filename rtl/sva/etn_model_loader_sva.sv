@@ -24,6 +24,7 @@ module etn_model_loader_sva
     input logic                          load_err,
     input logic                          arvalid,
     input logic                          arready,
+    input logic                          arshown,
     input logic         [AXI_ADDR_W-1:0] araddr,
     input logic         [ AXI_LEN_W-1:0] arlen,
     input logic                          rvalid,
@@ -202,8 +203,17 @@ module etn_model_loader_sva
     end
   end
 
+  // A request may be withdrawn only before the port has put it on the pins,
+  // and only once the load has ended
+  a_ar_withdraw :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      arvalid && !arready
+  ) && !arvalid |-> $past(
+      !arshown
+  ) && load_drain);
+
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready && arshown |=> arvalid && $stable(
       araddr
   ) && $stable(
       arlen
@@ -254,6 +264,7 @@ bind etn_model_loader etn_model_loader_sva #(
     .load_err    (csr.load_err),
     .arvalid     (axi.arvalid),
     .arready     (axi.arready),
+    .arshown     (axi.arshown),
     .araddr      (axi.araddr),
     .arlen       (axi.arlen),
     .rvalid      (axi.rvalid),
