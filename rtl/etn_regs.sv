@@ -51,9 +51,10 @@ module etn_regs
   // Local sizes and constants
   // ---------------------------------------------------------------------------
   localparam int IndexW = CSR_ADDR_W - 2;
+  localparam int MapWords = 1 << IndexW;
   localparam int RateW = 32;
-  localparam int ErrSources = 7;  // ERR_SHORT to ERR_ORBIT
-  localparam int IrqSources = IRQ_ORBIT_ERR + 1;
+  localparam int RateSegment = 8;
+  localparam int ErrSources = 9;  // ERR_SHORT to ERR_PLAY, then SPY_SKIPPED
   localparam int CtrlW = CTRL_PLAY_PARK + 1;
   localparam int LinesW = 16;
   localparam int FramesW = 6;
@@ -65,6 +66,74 @@ module etn_regs
 
   localparam logic [31:0] BuildValue = {
     5'd0, 3'(CLASSES), 4'd0, 4'(DEPTH), 3'd0, 5'(ENGINES), 8'(FEATURES)
+  };
+
+  // ---------------------------------------------------------------------------
+  // Read-write registers
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    RW_CTRL,
+    RW_MODEL_BASE,
+    RW_MODEL_LEN,
+    RW_MODEL_LINE,
+    RW_MODEL_STRIDE,
+    RW_ORBIT_LEN,
+    RW_PRESCALE0,
+    RW_PRESCALE1,
+    RW_PRESCALE2,
+    RW_PRESCALE3,
+    RW_RATE_WINDOW,
+    RW_IRQ_ENABLE,
+    RW_SPY_BASE,
+    RW_SPY_STRIDE,
+    RW_SPY_LINES,
+    RW_SPY_FRAMES,
+    RW_SPY_PARK,
+    RW_SPY_STAT_BASE,
+    RW_PLAY_BASE,
+    RW_PLAY_STRIDE,
+    RW_PLAY_LINES,
+    RW_PLAY_FRAMES,
+    RW_PLAY_PARK,
+    RW_REGS
+  } rw_reg_e;
+
+  typedef struct packed {
+    logic [CSR_ADDR_W-1:0] offset;
+    logic [31:0]           stored;
+    logic [31:0]           reset;
+  } rw_reg_t;
+
+  // mask of the low width bits
+  function automatic logic [31:0] low_bits(input int width);
+    return 32'((64'd1 << width) - 1);
+  endfunction
+
+  // offset, stored bits and reset value
+  localparam rw_reg_t RwRegs[RW_REGS] = '{
+      '{R_CTRL, 32'(CtrlStored), 32'd0},
+      '{R_MODEL_BASE, low_bits(32), 32'd0},
+      '{R_MODEL_LEN, low_bits(32), 32'd0},
+      '{R_MODEL_LINE, low_bits(32), RST_MODEL_LINE},
+      '{R_MODEL_STRIDE, low_bits(32), RST_MODEL_STRIDE},
+      '{R_ORBIT_LEN, low_bits(BX_W), 32'(DEF_ORBIT_LEN)},
+      '{R_PRESCALE0, low_bits(PRESCALE_W), 32'(RST_PRESCALE)},
+      '{R_PRESCALE0 + CSR_ADDR_W'(4), low_bits(PRESCALE_W), 32'(RST_PRESCALE)},
+      '{R_PRESCALE0 + CSR_ADDR_W'(8), low_bits(PRESCALE_W), 32'(RST_PRESCALE)},
+      '{R_PRESCALE0 + CSR_ADDR_W'(12), low_bits(PRESCALE_W), 32'(RST_PRESCALE)},
+      '{R_RATE_WINDOW, low_bits(RateW), RST_RATE_WINDOW},
+      '{R_IRQ_ENABLE, low_bits(IRQ_W), 32'd0},
+      '{R_SPY_BASE, low_bits(32), 32'd0},
+      '{R_SPY_STRIDE, low_bits(32), 32'd0},
+      '{R_SPY_LINES, low_bits(LinesW), 32'd0},
+      '{R_SPY_FRAMES, low_bits(FramesW), 32'd0},
+      '{R_SPY_PARK, low_bits(ParkW), 32'd0},
+      '{R_SPY_STAT_BASE, low_bits(32), 32'd0},
+      '{R_PLAY_BASE, low_bits(32), 32'd0},
+      '{R_PLAY_STRIDE, low_bits(32), 32'd0},
+      '{R_PLAY_LINES, low_bits(LinesW), 32'd0},
+      '{R_PLAY_FRAMES, low_bits(FramesW), 32'd0},
+      '{R_PLAY_PARK, low_bits(ParkW), 32'd0}
   };
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -90,26 +159,43 @@ module etn_regs
     return value;
   endfunction
 
-  function automatic logic in_block(input logic [IndexW-1:0] index,
-                                    input logic [CSR_ADDR_W-1:0] first,
-                                    input logic [CSR_ADDR_W-1:0] last);
-    return index >= index_of(first) && index <= index_of(last);
+  // Words from first to last, one bit a word index
+  function automatic logic [MapWords-1:0] block(input logic [CSR_ADDR_W-1:0] first,
+                                                input logic [CSR_ADDR_W-1:0] last);
+    logic [MapWords-1:0] words;
+    for (int i = 0; i < MapWords; i++) begin
+      words[i] = i >= int'(index_of(first)) && i <= int'(index_of(last));
+    end
+    return words;
   endfunction
 
-  // The map is a set of contiguous blocks
-  function automatic logic mapped(input logic [IndexW-1:0] index);
-    logic hit;
-    hit = in_block(index, R_ID, R_BUILD);
-    hit |= in_block(index, R_CTRL, R_STATUS);
-    hit |= in_block(index, R_MODEL_BASE, R_MODEL_CRC);
-    hit |= in_block(index, R_ORBIT_LEN, R_ORBIT_COUNT);
-    hit |= in_block(index, R_PRESCALE0, R_PRESCALE0 + CSR_ADDR_W'(4 * (MAX_CLASSES - 1)));
-    hit |= in_block(index, R_RATE_WINDOW, R_RATE_SEQ);
-    hit |= in_block(index, R_RATE_COUNT0, R_RATE_COUNT0 + CSR_ADDR_W'(4 * (MAX_CLASSES - 1)));
-    hit |= in_block(index, R_ERR_SHORT, R_IRQ_ENABLE);
-    hit |= in_block(index, R_SPY_BASE, R_SPY_STAT_BASE);
-    hit |= in_block(index, R_PLAY_BASE, R_PLAY_FRAME);
-    return hit;
+  // The map is a set of contiguous blocks. It is a constant table, so the
+  // address check costs no range comparators.
+  function automatic logic [MapWords-1:0] map_of_blocks();
+    logic [MapWords-1:0] map;
+    map = block(R_ID, R_BUILD);
+    map |= block(R_CTRL, R_STATUS);
+    map |= block(R_MODEL_BASE, R_MODEL_CRC);
+    map |= block(R_ORBIT_LEN, R_ORBIT_COUNT);
+    map |= block(R_PRESCALE0, R_PRESCALE0 + CSR_ADDR_W'(4 * (MAX_CLASSES - 1)));
+    map |= block(R_RATE_WINDOW, R_RATE_SEQ);
+    map |= block(R_RATE_COUNT0, R_RATE_COUNT0 + CSR_ADDR_W'(4 * (MAX_CLASSES - 1)));
+    map |= block(R_ERR_SHORT, R_IRQ_ENABLE);
+    map |= block(R_SPY_BASE, R_SPY_STAT_BASE);
+    map |= block(R_PLAY_BASE, R_PLAY_FRAME);
+    return map;
+  endfunction
+
+  localparam logic [MapWords-1:0] Map = map_of_blocks();
+
+  // all bits of value below bit n set
+  function automatic logic ones_below(input logic [RateW-1:0] value, input int n);
+    return (value | ~low_bits(n)) == '1;
+  endfunction
+
+  // ERR_SHORT to ERR_PLAY are contiguous, and SPY_SKIPPED stands apart
+  function automatic logic [CSR_ADDR_W-1:0] err_offset(input int n);
+    return n < ErrSources - 1 ? R_ERR_SHORT + CSR_ADDR_W'(4 * n) : R_SPY_SKIPPED;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -132,6 +218,8 @@ module etn_regs
   logic [           MAX_CLASSES-1:0] wr_prescale;
   logic [            ErrSources-1:0] wr_err_count;
 
+  logic [                       3:0] wr_lane;
+  logic [                      31:0] rw_word          [    RW_REGS];
   logic [                 CtrlW-1:0] ctrl;
   logic [                      31:0] model_base;
   logic [                      31:0] model_len;
@@ -141,19 +229,25 @@ module etn_regs
   logic [MAX_CLASSES*PRESCALE_W-1:0] prescale;
 
   logic [                 RateW-1:0] rate_window;
-  logic [                 RateW-1:0] rate_window_next;
-  logic [                 RateW-1:0] rate_left;
+  logic [                 RateW-1:0] rate_words;
+  logic [                 RateW-1:0] rate_words_next;
+  logic [                 RateW-1:0] rate_words_carry;
+  logic [                 RateW-1:0] rate_seq_carry;
+  logic                              rate_live;
+  logic                              rate_words_in;
   logic [                 RateW-1:0] rate_seq;
   logic [                 RateW-1:0] rate_count       [MAX_CLASSES];
   logic                              rate_word;
   logic                              rate_end;
+  logic                              rate_load;
+  logic                              rate_keep;
+  logic                              rate_restart;
 
   logic [            ErrSources-1:0] err_event;
   logic [              ERRCNT_W-1:0] err_count        [ ErrSources];
 
-  logic [            IrqSources-1:0] irq_event;
-  logic [            IrqSources-1:0] irq_clear;
-  logic [            IrqSources-1:0] irq_pending;
+  logic [                 IRQ_W-1:0] irq_event;
+  logic [                 IRQ_W-1:0] irq_clear;
   logic [                 IRQ_W-1:0] irq_status;
   logic [                 IRQ_W-1:0] irq_enable;
 
@@ -207,8 +301,8 @@ module etn_regs
       .rd_err        (rd_err)
   );
 
-  assign wr_err         = !mapped(wr_index);
-  assign rd_err         = !mapped(rd_index);
+  assign wr_err         = !Map[wr_index];
+  assign rd_err         = !Map[rd_index];
 
   // ---------------------------------------------------------------------------
   // Write decode
@@ -221,46 +315,24 @@ module etn_regs
     assign wr_prescale[c] = wr_en && wr_index == index_at(R_PRESCALE0, IndexW'(c));
   end
 
-  for (genvar i = 0; i < ErrSources; i++) begin : g_wr_err
-    assign wr_err_count[i] = wr_en && wr_index == index_at(R_ERR_SHORT, IndexW'(i));
+  for (genvar n = 0; n < ErrSources; n++) begin : g_wr_err
+    assign wr_err_count[n] = wr_en && wr_index == index_of(err_offset(n));
   end
 
   // ---------------------------------------------------------------------------
   // Control and model registers
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ctrl         <= '0;
-      model_base   <= '0;
-      model_len    <= '0;
-      model_line   <= RST_MODEL_LINE;
-      model_stride <= RST_MODEL_STRIDE;
-      orbit_len    <= BX_W'(DEF_ORBIT_LEN);
-    end else if (wr_en) begin
-      case (wr_index)
-        index_of(R_CTRL): ctrl <= CtrlW'(written(32'(ctrl))) & CtrlStored;
-        index_of(R_MODEL_BASE): model_base <= written(model_base);
-        index_of(R_MODEL_LEN): model_len <= written(model_len);
-        index_of(R_MODEL_LINE): model_line <= written(model_line);
-        index_of(R_MODEL_STRIDE): model_stride <= written(model_stride);
-        index_of(R_ORBIT_LEN): orbit_len <= BX_W'(written(32'(orbit_len)));
-        default: ;
-      endcase
-    end
-  end
+  assign ctrl         = CtrlW'(rw_word[RW_CTRL]);
+  assign model_base   = rw_word[RW_MODEL_BASE];
+  assign model_len    = rw_word[RW_MODEL_LEN];
+  assign model_line   = rw_word[RW_MODEL_LINE];
+  assign model_stride = rw_word[RW_MODEL_STRIDE];
+  assign orbit_len    = BX_W'(rw_word[RW_ORBIT_LEN]);
+  assign rate_window  = rw_word[RW_RATE_WINDOW];
+  assign irq_enable   = IRQ_W'(rw_word[RW_IRQ_ENABLE]);
 
-  // Prescales
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      prescale <= {MAX_CLASSES{RST_PRESCALE}};
-    end else begin
-      for (int c = 0; c < MAX_CLASSES; c++) begin
-        if (wr_prescale[c]) begin
-          prescale[PRESCALE_W*c+:PRESCALE_W] <=
-              PRESCALE_W'(written(32'(prescale[PRESCALE_W*c+:PRESCALE_W])));
-        end
-      end
-    end
+  for (genvar c = 0; c < MAX_CLASSES; c++) begin : g_prescale
+    assign prescale[PRESCALE_W*c+:PRESCALE_W] = PRESCALE_W'(rw_word[RW_PRESCALE0+c]);
   end
 
   // Field outputs
@@ -278,63 +350,133 @@ module etn_regs
   assign csr.abort_req    = wr_ctrl && wr_strb[0] && wr_data[CTRL_ABORT];
 
   // ---------------------------------------------------------------------------
-  // Spy and playback settings
+  // Read-write register bits
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      spy_base      <= '0;
-      spy_stride    <= '0;
-      spy_lines     <= '0;
-      spy_frames    <= '0;
-      spy_park      <= '0;
-      spy_stat_base <= '0;
-      play_base     <= '0;
-      play_stride   <= '0;
-      play_lines    <= '0;
-      play_frames   <= '0;
-      play_park     <= '0;
-    end else if (wr_en) begin
-      case (wr_index)
-        index_of(R_SPY_BASE): spy_base <= written(spy_base);
-        index_of(R_SPY_STRIDE): spy_stride <= written(spy_stride);
-        index_of(R_SPY_LINES): spy_lines <= LinesW'(written(32'(spy_lines)));
-        index_of(R_SPY_FRAMES): spy_frames <= FramesW'(written(32'(spy_frames)));
-        index_of(R_SPY_PARK): spy_park <= ParkW'(written(32'(spy_park)));
-        index_of(R_SPY_STAT_BASE): spy_stat_base <= written(spy_stat_base);
-        index_of(R_PLAY_BASE): play_base <= written(play_base);
-        index_of(R_PLAY_STRIDE): play_stride <= written(play_stride);
-        index_of(R_PLAY_LINES): play_lines <= LinesW'(written(32'(play_lines)));
-        index_of(R_PLAY_FRAMES): play_frames <= FramesW'(written(32'(play_frames)));
-        index_of(R_PLAY_PARK): play_park <= ParkW'(written(32'(play_park)));
-        default: ;
-      endcase
+  // Each stored bit is one AND-OR cell that loads, holds or resets it. The
+  // library has no enable flop, and the generic mapping of enable, strobe and
+  // reset took nearly three cells a bit.
+  for (genvar b = 0; b < 4; b++) begin : g_lane
+    assign wr_lane[b] = rst_n && wr_en && wr_strb[b];
+  end
+
+  for (genvar r = 0; r < RW_REGS; r++) begin : g_rw
+    logic hit;
+
+    assign hit = wr_index == index_of(RwRegs[r].offset);
+
+    for (genvar b = 0; b < 4; b++) begin : g_lane
+      if (RwRegs[r].stored[8*b+:8] != '0) begin : g_used
+        logic keep;
+
+        assign keep = rst_n && !(hit && wr_lane[b]);
+
+        for (genvar i = 8 * b; i < 8 * b + 8; i++) begin : g_bit
+          if (RwRegs[r].stored[i]) begin : g_held
+            logic held_next;
+
+            etn_and_or3 u_bit (
+                .term_a({hit, wr_lane[b], wr_data[i]}),
+                .term_b({keep, rw_word[r][i], 1'b1}),
+                .term_c({!rst_n, RwRegs[r].reset[i], 1'b1}),
+                .out   (held_next)
+            );
+
+            always_ff @(posedge clk) rw_word[r][i] <= held_next;
+          end else begin : g_none
+            assign rw_word[r][i] = 1'b0;
+          end
+        end
+      end else begin : g_unused
+        assign rw_word[r][8*b+:8] = '0;
+      end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Spy and playback settings
+  // ---------------------------------------------------------------------------
+  assign spy_base           = rw_word[RW_SPY_BASE];
+  assign spy_stride         = rw_word[RW_SPY_STRIDE];
+  assign spy_lines          = LinesW'(rw_word[RW_SPY_LINES]);
+  assign spy_frames         = FramesW'(rw_word[RW_SPY_FRAMES]);
+  assign spy_park           = ParkW'(rw_word[RW_SPY_PARK]);
+  assign spy_stat_base      = rw_word[RW_SPY_STAT_BASE];
+  assign play_base          = rw_word[RW_PLAY_BASE];
+  assign play_stride        = rw_word[RW_PLAY_STRIDE];
+  assign play_lines         = LinesW'(rw_word[RW_PLAY_LINES]);
+  assign play_frames        = FramesW'(rw_word[RW_PLAY_FRAMES]);
+  assign play_park          = ParkW'(rw_word[RW_PLAY_PARK]);
+
+  assign csr.spy_en         = ctrl[CTRL_SPY_EN];
+  assign csr.spy_score      = ctrl[CTRL_SPY_SCORE];
+  assign csr.spy_park_mode  = ctrl[CTRL_SPY_PARK];
+  assign csr.spy_base       = spy_base;
+  assign csr.spy_stride     = spy_stride;
+  assign csr.spy_lines      = spy_lines;
+  assign csr.spy_frames     = spy_frames;
+  assign csr.spy_park       = spy_park;
+  assign csr.spy_stat_base  = spy_stat_base;
+  assign csr.play_en        = ctrl[CTRL_PLAY_EN];
+  assign csr.play_park_mode = ctrl[CTRL_PLAY_PARK];
+  assign csr.play_base      = play_base;
+  assign csr.play_stride    = play_stride;
+  assign csr.play_lines     = play_lines;
+  assign csr.play_frames    = play_frames;
+  assign csr.play_park      = play_park;
 
   // ---------------------------------------------------------------------------
   // Rate counters
   // ---------------------------------------------------------------------------
   // A word released in the cycle of a RATE_WINDOW write belongs to the
   // discarded window and is not counted.
-  assign rate_window_next = written(rate_window);
-  assign rate_word        = csr.trig_valid && rate_window != '0 && !wr_rate_window;
-  assign rate_end         = rate_word && rate_left == RateW'(1);
+  assign rate_live          = rate_window != '0;
+  assign rate_word          = csr.trig_valid && rate_live && !wr_rate_window;
+  assign rate_end           = rate_word && rate_words_next == rate_window;
+  assign rate_load          = rst_n && rate_end;
+  assign rate_restart       = !rst_n || wr_rate_window || rate_end;
+  assign rate_keep          = rst_n && !rate_end;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rate_window <= RST_RATE_WINDOW;
-      rate_left   <= RST_RATE_WINDOW;
-      rate_seq    <= '0;
-    end else begin
-      if (wr_rate_window) begin
-        rate_window <= rate_window_next;
-        rate_left   <= rate_window_next;
-      end else if (rate_end) begin
-        rate_left <= rate_window;
-      end else if (rate_word) begin
-        rate_left <= rate_left - 1'b1;
-      end
-      if (rate_end) rate_seq <= rate_seq + 1'b1;
+  // The increments ripple through placed AND cells within 8-bit segments, and
+  // each segment takes its carry from a wide AND of the bits below it. The
+  // generic mapping builds a prefix tree and took about five cells a bit
+  // instead of three, and a 32-bit ripple takes 2.4 ns at the slow corner.
+  // The late write decode only clears.
+  assign rate_words_in      = csr.trig_valid && rate_live;
+
+  for (genvar i = 0; i < RateW; i++) begin : g_rate_bit
+    logic seq_next;
+
+    if (i % RateSegment == 0) begin : g_skip
+      assign rate_words_carry[i] = rate_words_in && ones_below(rate_words, i);
+      assign rate_seq_carry[i]   = ones_below(rate_seq, i);
+    end else begin : g_ripple
+      etn_and_or3 u_words_carry (
+          .term_a({rate_words_carry[i-1], rate_words[i-1], 1'b1}),
+          .term_b(3'b000),
+          .term_c(3'b000),
+          .out   (rate_words_carry[i])
+      );
+
+      etn_and_or3 u_seq_carry (
+          .term_a({rate_seq_carry[i-1], rate_seq[i-1], 1'b1}),
+          .term_b(3'b000),
+          .term_c(3'b000),
+          .out   (rate_seq_carry[i])
+      );
+    end
+
+    etn_and_or3 u_seq (
+        .term_a({rate_load, rate_seq[i] ^ rate_seq_carry[i], 1'b1}),
+        .term_b({rate_keep, rate_seq[i], 1'b1}),
+        .term_c(3'b000),
+        .out   (seq_next)
+    );
+
+    assign rate_words_next[i] = rate_words[i] ^ rate_words_carry[i];
+
+    always_ff @(posedge clk) begin
+      rate_words[i] <= !rate_restart && rate_words_next[i];
+      rate_seq[i]   <= seq_next;
     end
   end
 
@@ -348,15 +490,21 @@ module etn_regs
       assign total_next = total + RateW'(rate_word && csr.trig_bits[c]);
 
       always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          total <= '0;
-          count <= '0;
-        end else if (wr_rate_window || rate_end) begin
-          total <= '0;
-          if (rate_end) count <= total_next;
-        end else begin
-          total <= total_next;
-        end
+        if (rate_restart) total <= '0;
+        else total <= total_next;
+      end
+
+      for (genvar i = 0; i < RateW; i++) begin : g_bit
+        logic count_next;
+
+        etn_and_or3 u_bit (
+            .term_a({rate_load, total_next[i], 1'b1}),
+            .term_b({rate_keep, count[i], 1'b1}),
+            .term_c(3'b000),
+            .out   (count_next)
+        );
+
+        always_ff @(posedge clk) count[i] <= count_next;
       end
 
       assign rate_count[c] = count;
@@ -368,7 +516,13 @@ module etn_regs
   // ---------------------------------------------------------------------------
   // Error counters
   // ---------------------------------------------------------------------------
+  // RC counters of 16 bits that saturate. A clearing write loads the event of
+  // its own cycle. The carry ripples through 16 placed AND cells, about 1.3 ns
+  // at the slow corner from the event flops, and the carry out of the top bit
+  // marks a saturated count.
   assign err_event = {
+    csr.spy_skip,
+    csr.play_miss,
     csr.err_orbit,
     csr.err_stray,
     csr.err_extra,
@@ -378,18 +532,28 @@ module etn_regs
     csr.err_short
   };
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int i = 0; i < ErrSources; i++) err_count[i] <= '0;
-    end else begin
-      for (int i = 0; i < ErrSources; i++) begin
-        if (wr_err_count[i]) begin
-          err_count[i] <= ERRCNT_W'(err_event[i]);
-        end else if (err_event[i] && err_count[i] != '1) begin
-          err_count[i] <= err_count[i] + 1'b1;
-        end
-      end
+  for (genvar n = 0; n < ErrSources; n++) begin : g_err
+    logic [  ERRCNT_W:0] carry;
+    logic [ERRCNT_W-1:0] count_next;
+    logic                keep;
+    logic                restart;
+
+    assign carry[0] = err_event[n];
+    assign keep     = rst_n && !wr_err_count[n];
+    assign restart  = rst_n && wr_err_count[n] && err_event[n];
+
+    for (genvar i = 0; i < ERRCNT_W; i++) begin : g_bit
+      etn_and_or3 u_carry (
+          .term_a({carry[i], err_count[n][i], 1'b1}),
+          .term_b(3'b000),
+          .term_c(3'b000),
+          .out   (carry[i+1])
+      );
+
+      assign count_next[i] = keep && ((err_count[n][i] ^ carry[i]) || carry[ERRCNT_W]);
     end
+
+    always_ff @(posedge clk) err_count[n] <= count_next | ERRCNT_W'(restart);
   end
 
   // ---------------------------------------------------------------------------
@@ -400,22 +564,19 @@ module etn_regs
   assign irq_event[IRQ_INPUT_ERR] = csr.err_short || csr.err_long || csr.err_late ||
       csr.err_missing || csr.err_extra || csr.err_stray;
   assign irq_event[IRQ_ORBIT_ERR] = csr.err_orbit;
+  assign irq_event[IRQ_SPY_START] = csr.spy_start;
+  assign irq_event[IRQ_SPY_DONE] = csr.spy_done;
+  assign irq_event[IRQ_SPY_ERR] = csr.spy_err;
+  assign irq_event[IRQ_PLAY_START] = csr.play_start;
+  assign irq_event[IRQ_PLAY_DONE] = csr.play_done;
+  assign irq_event[IRQ_PLAY_ERR] = csr.play_err;
 
-  assign irq_clear = wr_irq_status ? IrqSources'(written('0)) : '0;
+  assign irq_clear = wr_irq_status ? IRQ_W'(written('0)) : '0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      irq_pending <= '0;
-      irq_enable  <= '0;
-    end else begin
-      irq_pending <= (irq_pending & ~irq_clear) | irq_event;
-      if (wr_en && wr_index == index_of(R_IRQ_ENABLE)) begin
-        irq_enable <= IRQ_W'(written(32'(irq_enable)));
-      end
-    end
+    if (!rst_n) irq_status <= '0;
+    else irq_status <= (irq_status & ~irq_clear) | irq_event;
   end
-
-  assign irq_status = IRQ_W'(irq_pending);
 
   // The pending bits clear only at the end of the first reset cycle
   assign irq = rst_n && |(irq_status & irq_enable);
@@ -430,6 +591,9 @@ module etn_regs
     status_word[ST_LOAD_DRAIN] = csr.load_drain;
     status_word[ST_CAUSE+:4]   = csr.load_cause;
     status_word[ST_LOCKED]     = csr.locked;
+    status_word[ST_SPY_BUSY]   = csr.spy_busy;
+    status_word[ST_PLAY_SRC]   = csr.play_src;
+    status_word[ST_PLAY_BUSY]  = csr.play_busy;
   end
 
   always_comb begin
@@ -471,6 +635,7 @@ module etn_regs
       index_of(R_ERR_EXTRA):      rd_data[ERRCNT_W-1:0] = err_count[4];
       index_of(R_ERR_STRAY):      rd_data[ERRCNT_W-1:0] = err_count[5];
       index_of(R_ERR_ORBIT):      rd_data[ERRCNT_W-1:0] = err_count[6];
+      index_of(R_ERR_PLAY):       rd_data[ERRCNT_W-1:0] = err_count[7];
       index_of(R_IRQ_STATUS):     rd_data[IRQ_W-1:0] = irq_status;
       index_of(R_IRQ_ENABLE):     rd_data[IRQ_W-1:0] = irq_enable;
       index_of(R_SPY_BASE):       rd_data = spy_base;
@@ -478,12 +643,15 @@ module etn_regs
       index_of(R_SPY_LINES):      rd_data[LinesW-1:0] = spy_lines;
       index_of(R_SPY_FRAMES):     rd_data[FramesW-1:0] = spy_frames;
       index_of(R_SPY_PARK):       rd_data[ParkW-1:0] = spy_park;
+      index_of(R_SPY_FRAME):      rd_data = csr.spy_frame;
+      index_of(R_SPY_SKIPPED):    rd_data[ERRCNT_W-1:0] = err_count[8];
       index_of(R_SPY_STAT_BASE):  rd_data = spy_stat_base;
       index_of(R_PLAY_BASE):      rd_data = play_base;
       index_of(R_PLAY_STRIDE):    rd_data = play_stride;
       index_of(R_PLAY_LINES):     rd_data[LinesW-1:0] = play_lines;
       index_of(R_PLAY_FRAMES):    rd_data[FramesW-1:0] = play_frames;
       index_of(R_PLAY_PARK):      rd_data[ParkW-1:0] = play_park;
+      index_of(R_PLAY_FRAME):     rd_data = csr.play_frame;
       default:                    ;
     endcase
   end

@@ -1,10 +1,12 @@
 // =============================================================================
-// etn_regs_sva.sv : register port handshake and interrupt checks
+// etn_regs_sva.sv : register port, RC counter and interrupt checks
 // =============================================================================
 
 module etn_regs_sva
   import etn_pkg::*;
-(
+#(
+    localparam int Counters = 9  // ERR_SHORT to ERR_PLAY, then SPY_SKIPPED
+) (
     input logic clk,
     input logic rst_n,
 
@@ -27,43 +29,66 @@ module etn_regs_sva
     input logic                  s_axil_rvalid,
     input logic                  s_axil_rready,
 
-    // interrupt sources and state
-    input logic             load_done,
-    input logic             load_err,
-    input logic             err_short,
-    input logic             err_long,
-    input logic             err_late,
-    input logic             err_missing,
-    input logic             err_extra,
-    input logic             err_stray,
-    input logic             err_orbit,
-    input logic [IRQ_W-1:0] irq_status,
-    input logic [IRQ_W-1:0] irq_enable,
-    input logic             irq
+    // interrupt and counter sources
+    input logic load_done,
+    input logic load_err,
+    input logic err_short,
+    input logic err_long,
+    input logic err_late,
+    input logic err_missing,
+    input logic err_extra,
+    input logic err_stray,
+    input logic err_orbit,
+    input logic play_miss,
+    input logic spy_skip,
+    input logic spy_start,
+    input logic spy_done,
+    input logic spy_err,
+    input logic play_start,
+    input logic play_done,
+    input logic play_err,
+
+    // counters and interrupt state
+    input logic [ERRCNT_W-1:0] err_count [Counters],
+    input logic [   IRQ_W-1:0] irq_status,
+    input logic [   IRQ_W-1:0] irq_enable,
+    input logic                irq
 );
 
-  localparam int IrqSources = IRQ_ORBIT_ERR + 1;
+  localparam logic [ERRCNT_W-1:0] CountMax = '1;
 
-  logic                  aw_hs;
-  logic                  w_hs;
-  logic                  b_hs;
-  logic                  ar_hs;
-  logic                  r_hs;
-  logic                  aw_open;
-  logic                  w_open;
-  logic                  ar_open;
-  logic [CSR_ADDR_W-1:0] aw_addr;
-  logic [          31:0] w_data;
-  logic [           3:0] w_strb;
-  logic                  commit;
+  // word index of counter n
+  function automatic logic [CSR_ADDR_W-3:0] counter_index(input int n);
+    return n < Counters - 1 ? R_ERR_SHORT[CSR_ADDR_W-1:2] + (CSR_ADDR_W - 2)'(n) :
+        R_SPY_SKIPPED[CSR_ADDR_W-1:2];
+  endfunction
+
+  logic                         aw_hs;
+  logic                         w_hs;
+  logic                         b_hs;
+  logic                         ar_hs;
+  logic                         r_hs;
+  logic                         aw_open;
+  logic                         w_open;
+  logic                         ar_open;
+  logic [       CSR_ADDR_W-1:0] aw_addr;
+  logic [                 31:0] w_data;
+  logic [                  3:0] w_strb;
+  logic                         commit;
   /* verilator lint_off UNUSEDSIGNAL */
   // the byte offset within the word is ignored
-  logic [CSR_ADDR_W-1:0] commit_addr;
+  logic [       CSR_ADDR_W-1:0] commit_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [          31:0] commit_data;
-  logic [           3:0] commit_strb;
-  logic [IrqSources-1:0] irq_event;
-  logic [IrqSources-1:0] irq_w1c;
+  logic [                 31:0] commit_data;
+  logic [                  3:0] commit_strb;
+  logic [            IRQ_W-1:0] irq_event;
+  logic [            IRQ_W-1:0] irq_w1c;
+  logic [         Counters-1:0] count_event;
+  logic [         Counters-1:0] count_event_before;
+  logic [         Counters-1:0] count_clear;
+  logic [         Counters-1:0] count_read;
+  logic [Counters*ERRCNT_W-1:0] count_now;
+  logic [Counters*ERRCNT_W-1:0] count_before;
 
   assign aw_hs = s_axil_awvalid && s_axil_awready;
   assign w_hs  = s_axil_wvalid && s_axil_wready;
@@ -106,7 +131,7 @@ module etn_regs_sva
   always_comb begin
     irq_w1c = '0;
     if (commit && commit_addr[CSR_ADDR_W-1:2] == R_IRQ_STATUS[CSR_ADDR_W-1:2]) begin
-      for (int b = 0; b < IrqSources; b++) irq_w1c[b] = commit_data[b] && commit_strb[b/8];
+      for (int b = 0; b < IRQ_W; b++) irq_w1c[b] = commit_data[b] && commit_strb[b/8];
     end
   end
 
@@ -115,6 +140,16 @@ module etn_regs_sva
   assign irq_event[IRQ_INPUT_ERR] = err_short || err_long || err_late || err_missing ||
       err_extra || err_stray;
   assign irq_event[IRQ_ORBIT_ERR] = err_orbit;
+  assign irq_event[IRQ_SPY_START] = spy_start;
+  assign irq_event[IRQ_SPY_DONE] = spy_done;
+  assign irq_event[IRQ_SPY_ERR] = spy_err;
+  assign irq_event[IRQ_PLAY_START] = play_start;
+  assign irq_event[IRQ_PLAY_DONE] = play_done;
+  assign irq_event[IRQ_PLAY_ERR] = play_err;
+
+  assign count_event = {
+    spy_skip, play_miss, err_orbit, err_stray, err_extra, err_missing, err_late, err_long, err_short
+  };
 
   // ---------------------------------------------------------------------------
   // Manager rules
@@ -204,10 +239,7 @@ module etn_regs_sva
   a_irq_level :
   assert property (@(posedge clk) rst_n |-> irq == |(irq_status & irq_enable));
 
-  a_irq_no_source :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_status[IRQ_W-1:IrqSources] == '0);
-
-  for (genvar b = 0; b < IrqSources; b++) begin : g_irq
+  for (genvar b = 0; b < IRQ_W; b++) begin : g_irq
     a_set :
     assert property (@(posedge clk) disable iff (!rst_n) irq_event[b] |=> irq_status[b]);
 
@@ -222,6 +254,60 @@ module etn_regs_sva
     a_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
       irq_status[b] && !irq_w1c[b] |=> irq_status[b]);
+
+    a_meet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      irq_w1c[b] && irq_event[b] |=> irq_status[b]);
+
+    a_irq_after_event :
+    assert property (@(posedge clk) disable iff (!rst_n) irq_event[b] |=> irq || !irq_enable[b]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // RC counters
+  // ---------------------------------------------------------------------------
+  // Counters, clears and reads are module-level vectors, with registered
+  // copies of the cycle before. Verilator 5.052 gave wrong $past values for a
+  // net declared inside a generate block, so no property reads such a net.
+  always_comb begin
+    for (int n = 0; n < Counters; n++) begin
+      count_now[ERRCNT_W*n+:ERRCNT_W] = err_count[n];
+      count_clear[n] = commit && commit_addr[CSR_ADDR_W-1:2] == counter_index(n);
+      count_read[n] = ar_hs && s_axil_araddr[CSR_ADDR_W-1:2] == counter_index(n);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count_before       <= count_now;
+    count_event_before <= count_event;
+  end
+
+  for (genvar n = 0; n < Counters; n++) begin : g_count
+    a_reset :
+    assert property (@(posedge clk) !rst_n |=> count_now[ERRCNT_W*n+:ERRCNT_W] == '0);
+
+    a_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      count_clear[n] |=> count_now[ERRCNT_W*n+:ERRCNT_W] == ERRCNT_W'(count_event_before[n]));
+
+    a_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !count_clear[n] && count_event[n] && count_now[ERRCNT_W*n+:ERRCNT_W] != CountMax |=>
+        count_now[ERRCNT_W*n+:ERRCNT_W] == count_before[ERRCNT_W*n+:ERRCNT_W] + 1'b1);
+
+    a_saturate :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !count_clear[n] && count_now[ERRCNT_W*n+:ERRCNT_W] == CountMax |=>
+        count_now[ERRCNT_W*n+:ERRCNT_W] == CountMax);
+
+    a_keep :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !count_clear[n] && !count_event[n] |=>
+        count_now[ERRCNT_W*n+:ERRCNT_W] == count_before[ERRCNT_W*n+:ERRCNT_W]);
+
+    a_read_old :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      count_read[n] |=> s_axil_rdata == 32'(count_before[ERRCNT_W*n+:ERRCNT_W]));
   end
 
 endmodule : etn_regs_sva
@@ -255,6 +341,15 @@ bind etn_regs etn_regs_sva u_etn_regs_sva (
     .err_extra     (csr.err_extra),
     .err_stray     (csr.err_stray),
     .err_orbit     (csr.err_orbit),
+    .play_miss     (csr.play_miss),
+    .spy_skip      (csr.spy_skip),
+    .spy_start     (csr.spy_start),
+    .spy_done      (csr.spy_done),
+    .spy_err       (csr.spy_err),
+    .play_start    (csr.play_start),
+    .play_done     (csr.play_done),
+    .play_err      (csr.play_err),
+    .err_count     (err_count),
     .irq_status    (irq_status),
     .irq_enable    (irq_enable),
     .irq           (irq)
