@@ -75,6 +75,21 @@ module etn_score_reduce_sva
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Leaf valid shape, the environment of the formal equivalence of m01
+  // ---------------------------------------------------------------------------
+  a_leaf_reset :
+  assert property (@(posedge clk) !rst_n |=> !leaf_valid);
+
+  a_leaf_held :
+  assert property (@(posedge clk) rst_n && leaf_valid |=> leaf_valid);
+
+  a_leaf_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !leaf_valid |-> leaf_slot == '0);
+
+  a_leaf_first_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_valid && !prev_valid |-> leaf_slot == '0);
+
   a_score_time :
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> score_valid == start_line[Latency-1]);
 

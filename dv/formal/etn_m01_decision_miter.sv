@@ -1,0 +1,170 @@
+// =============================================================================
+// etn_m01_decision_miter.sv : decision word against scores outside score valid
+// =============================================================================
+
+module etn_m01_decision_miter
+  import etn_pkg::*;
+#(
+    parameter int ENGINES = DEF_ENGINES,
+    parameter int DEPTH   = DEF_DEPTH,
+    parameter int CLASSES = DEF_CLASSES
+) (
+    input logic                                    rst_n,
+    input logic                                    score_valid,
+    input logic       [                 TAG_W-1:0] score_tag,
+    input logic       [   MAX_CLASSES*SCORE_W-1:0] scores_first,
+    input logic       [   MAX_CLASSES*SCORE_W-1:0] scores_second,
+    input logic                                    meta_valid,
+    input logic       [                 TAG_W-1:0] meta_tag,
+    input xing_meta_t                              meta_label,
+    input logic                                    load_we,
+    input logic       [                       2:0] load_section,
+    input logic       [                       2:0] load_index,
+    input logic                                    load_group,
+    input logic       [                 ROW_W-1:0] load_row,
+    input logic       [                WORD_W-1:0] load_data,
+    input logic       [MAX_CLASSES*PRESCALE_W-1:0] prescale,
+    input logic       [           MAX_CLASSES-1:0] prescale_wr,
+    input logic                                    model_ok
+);
+
+  localparam int TScore = t_score(DEPTH, ENGINES);
+  localparam int MetaAlive = (TScore - T_META + XING_CYCLES - 1) / XING_CYCLES;
+  localparam int MetaSlots = 1 << $clog2(MetaAlive);
+
+  // ---------------------------------------------------------------------------
+  // Two decisions on one port, the scores differ while score valid is low
+  // ---------------------------------------------------------------------------
+  logic clk;
+
+  etn_formal_clock u_clock (.clk(clk));
+
+  etn_score_if score_first ();
+  etn_score_if score_second ();
+  etn_meta_if meta ();
+  etn_load_if load ();
+  etn_csr_if csr ();
+  etn_word_if word_first ();
+  etn_word_if word_second ();
+
+  assign score_first.valid   = score_valid;
+  assign score_first.tag     = score_tag;
+  assign score_first.scores  = scores_first;
+  assign score_second.valid  = score_valid;
+  assign score_second.tag    = score_tag;
+  assign score_second.scores = scores_second;
+  assign meta.valid          = meta_valid;
+  assign meta.tag            = meta_tag;
+  assign meta.meta           = meta_label;
+  assign load.we             = load_we;
+  assign load.section        = img_section_e'(load_section);
+  assign load.index          = load_index;
+  assign load.group          = load_group;
+  assign load.row            = load_row;
+  assign load.data           = load_data;
+  assign csr.prescale        = prescale;
+  assign csr.prescale_wr     = prescale_wr;
+  assign csr.model_ok        = model_ok;
+
+  etn_decision #(
+      .ENGINES(ENGINES),
+      .DEPTH  (DEPTH),
+      .CLASSES(CLASSES)
+  ) u_first (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .score(score_first.dst),
+      .meta (meta.dst),
+      .load (load.dst),
+      .csr  (csr.decision),
+      .word (word_first.src)
+  );
+
+  etn_decision #(
+      .ENGINES(ENGINES),
+      .DEPTH  (DEPTH),
+      .CLASSES(CLASSES)
+  ) u_second (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .score(score_second.dst),
+      .meta (meta.dst),
+      .load (load.dst),
+      .csr  (csr.decision),
+      .word (word_second.src)
+  );
+
+  // first is a formal initial value and marks the first cycle of every trace
+  logic first = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first <= 1'b0;
+  end
+
+  always_comb begin
+    assume (!score_valid || scores_first == scores_second);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Equal outputs
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    assert (word_first.valid == word_second.valid);
+    assert (word_first.tag == word_second.tag);
+    assert (word_first.word == word_second.word);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Same power-up state, and equal state for the induction step
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (first) begin
+      assume (word_first.valid == word_second.valid);
+      assume (word_first.word == word_second.word);
+      assume (u_first.ok_run == u_second.ok_run);
+      assume (u_first.u_threshold_gate.en_latched == u_second.u_threshold_gate.en_latched);
+      assume (u_first.u_word_gate.en_latched == u_second.u_word_gate.en_latched);
+    end
+    assert (u_first.ok_run == u_second.ok_run);
+    assert (u_first.u_threshold_gate.en_latched == u_second.u_threshold_gate.en_latched);
+    assert (u_first.u_word_gate.en_latched == u_second.u_word_gate.en_latched);
+  end
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_class_check
+    always_comb begin
+      if (first) begin
+        assume (u_first.threshold[c] == u_second.threshold[c]);
+        assume (u_first.g_class[c].g_used.count == u_second.g_class[c].g_used.count);
+      end
+      assert (u_first.threshold[c] == u_second.threshold[c]);
+      assert (u_first.g_class[c].g_used.count == u_second.g_class[c].g_used.count);
+    end
+  end
+
+  for (genvar i = 0; i < MetaSlots; i++) begin : g_meta_check
+    always_comb begin
+      if (first) begin
+        assume (u_first.g_meta[i].entry == u_second.g_meta[i].entry);
+        assume (u_first.g_meta[i].u_gate.en_latched == u_second.g_meta[i].u_gate.en_latched);
+      end
+      assert (u_first.g_meta[i].entry == u_second.g_meta[i].entry);
+      assert (u_first.g_meta[i].u_gate.en_latched == u_second.g_meta[i].u_gate.en_latched);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  // differed is a formal initial value and marks a trace in which the scores
+  // differed while score valid was low
+  logic differed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!first && !score_valid && scores_first != scores_second) differed <= 1'b1;
+  end
+
+  always_comb begin
+    cover (differed && word_first.valid);
+  end
+
+endmodule : etn_m01_decision_miter
