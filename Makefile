@@ -26,7 +26,7 @@ CELL_LIBS    := $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
                 $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz
 ELAB_BUILDS  := F64_E16_D6_C4 F16_E4_D4_C1
 
-.PHONY: all lint lint-verilator lint-slang elab test cases unit sim ort synth mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test cases unit sim ort synth mutants formal clean
 
 all: lint elab test
 
@@ -85,11 +85,22 @@ unit:
 sim:
 	bash dv/tests/build_sim.sh $(BUILD) $(DEFAULT_BUILD)
 
+# The tool self-test and the unit testbenches run beside the top-level list,
+# each into its own log. The logs are printed in this order once all have
+# ended, and any failure fails the target.
 test: cases
-	$(PYTHON) tools/test_tools.py
-	bash dv/unit/run_units.sh $(BUILD)/unit $(SEED)
-	bash dv/tests/run_tests.sh $(BUILD) $(SEED)
-	$(PYTHON) tools/ort_check.py $(BUILD)/cases/m160d6.json $(BUILD)/cases/bkg.evt $(BUILD)/scores.out
+	@mkdir -p $(BUILD)/logs
+	@$(PYTHON) tools/test_tools.py > $(BUILD)/logs/tools.log 2>&1 & tools=$$!; \
+	bash dv/unit/run_units.sh $(BUILD)/unit $(SEED) > $(BUILD)/logs/unit.log 2>&1 & unit=$$!; \
+	JOBS=$(JOBS) bash dv/tests/run_tests.sh $(BUILD) $(SEED) > $(BUILD)/logs/tests.log 2>&1; tests=$$?; \
+	status=0; \
+	wait $$tools || status=1; \
+	wait $$unit || status=1; \
+	test $$tests -eq 0 || status=1; \
+	for part in tools unit tests; do echo "== $$part"; cat $(BUILD)/logs/$$part.log; done; \
+	echo "== ort_check"; \
+	$(PYTHON) tools/ort_check.py $(BUILD)/cases/m160d6.json $(BUILD)/cases/bkg.evt $(BUILD)/scores.out || status=1; \
+	exit $$status
 
 ort:
 	$(PYTHON) tools/ort_check.py $(BUILD)/cases/m160d6.json $(BUILD)/cases/bkg.evt $(BUILD)/scores.out
@@ -119,6 +130,14 @@ synth:
 # =============================================================================
 mutants:
 	bash dv/mutants/run_mutants.sh $(BUILD)/mutants
+
+# =============================================================================
+# Formal
+# =============================================================================
+# The equivalence proof of planted fault m01. make mutants runs it too, as the
+# check of that row.
+formal:
+	bash dv/formal/run_m01.sh $(BUILD)/formal_m01
 
 clean:
 	rm -rf $(BUILD)

@@ -4,10 +4,14 @@
 # =============================================================================
 #
 # Usage: dv/mutants/run_mutants.sh [OUTDIR] [ID ...]
-# OUTDIR defaults to build/mutants. MUTANT_JOBS (4), SEED (11) and
-# MUTANT_TIMEOUT (900 s for each build or run) may be set. A waiver column
-# that starts with "known:" marks a survivor with no killing test yet. It is
-# reported as known with its reason and does not fail the run.
+# OUTDIR defaults to build/mutants. MUTANT_JOBS (nproc copies at once),
+# MUTANT_BUILD_JOBS (2 compile jobs for each copy), SEED (11) and
+# MUTANT_TIMEOUT (900 s for each build or run) and FORMAL_TIMEOUT (3600 s for
+# each proof) may be set. A waiver column that starts with "known:" marks a
+# survivor with no killing test yet. It is reported as known with its reason
+# and does not fail the run. A waiver column of the form "equivalent:
+# dv/formal/SCRIPT, ..." names a proof script, which is run in place of the
+# test and must exit with status 0.
 
 set -uo pipefail
 
@@ -17,9 +21,11 @@ cd "$root"
 out=${1:-build/mutants}
 shift || true
 selected=("$@")
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
+build_jobs=${MUTANT_BUILD_JOBS:-2}
 seed=${SEED:-11}
 limit=${MUTANT_TIMEOUT:-900}
+proof_limit=${FORMAL_TIMEOUT:-3600}
 table=dv/mutants/mutants.tsv
 start_time=$SECONDS
 
@@ -62,7 +68,7 @@ for id in "${selected[@]}"; do
   [[ -n ${file_of[$id]:-} ]] || unparsed+=("$id")
 done
 
-waivers=$(grep -v '^#' "$table" | awk -F'\t' 'NF == 8 && $8 != "-" && $8 !~ /^known:/' | wc -l)
+waivers=$(grep -v '^#' "$table" | awk -F'\t' 'NF == 8 && $8 != "-" && $8 !~ /^known:/ && $8 !~ /^equivalent: dv\/formal\//' | wc -l)
 if [[ $waivers -gt 2 ]]; then
   echo "run_mutants.sh: $waivers waived rows, at most 2 are allowed"
   echo "0 passed, 0 failed"
@@ -95,40 +101,41 @@ fi
 # -----------------------------------------------------------------------------
 # One test in one copy
 # -----------------------------------------------------------------------------
-# Writes "pass", "fail", "no build", "time-out" or "error" and a detail line
-# to DIR/verdict.
+# run_test COPY TEST RESULT writes "pass", "fail", "no build", "time-out" or
+# "error" and a detail line to RESULT/verdict, and its logs to RESULT.
 verdict() {
   printf '%s\t%s\n' "$2" "$3" > "$1/verdict"
   echo "$((SECONDS - job_start))" > "$1/seconds"
 }
 
 run_test() {
-  local dir=$1 test=$2 log=$1/test.log status
+  local dir=$1 test=$2 result=$3 log=$3/test.log status
   local -a words
   read -r -a words <<< "$test"
+  mkdir -p "$result"
 
   case ${words[0]} in
     unit)
       local script=dv/unit/${words[1]}/run.sh
       if [[ ! -f $dir/$script ]]; then
-        verdict "$dir" error "$script not found"
+        verdict "$result" error "$script not found"
         return
       fi
       mkdir -p "$dir/build/event" "$dir/build/engine" "$dir/unit"
       # The unit model is compiled without optimisation to keep the build
       # short, because its run is only a few hundred cycles.
       (cd "$dir" && UNIT_OUT="$dir/unit" \
-        VERILATOR_EXTRA="-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0" \
+        VERILATOR_EXTRA="--build-jobs $build_jobs -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0" \
         timeout "$limit" bash "$script" "${words[@]:2}" "$seed") > "$log" 2>&1
       status=$?
       if [[ $status -eq 124 ]]; then
-        verdict "$dir" time-out "after $limit s"
+        verdict "$result" time-out "after $limit s"
       elif grep -qE '^FAIL .*: build$' "$log"; then
-        verdict "$dir" "no build" "$(grep -m 1 -E '%Error' "$log")"
+        verdict "$result" "no build" "$(grep -m 1 -E '%Error' "$log")"
       elif [[ $status -eq 0 ]] && grep -q '^PASS' "$log"; then
-        verdict "$dir" pass "$(grep -m 1 '^PASS' "$log")"
+        verdict "$result" pass "$(grep -m 1 '^PASS' "$log")"
       else
-        verdict "$dir" fail "$(grep -m 1 -E 'FAIL|Error|Assertion|%Fatal' "$log" || echo "exit status $status")"
+        verdict "$result" fail "$(grep -m 1 -E 'FAIL|Error|Assertion|%Fatal' "$log" || echo "exit status $status")"
       fi
       ;;
 
@@ -139,7 +146,7 @@ run_test() {
         entry=$(awk -v name="${words[2]}" '$1 == name' "$dir/dv/tests/tests.txt")
         read -r -a words <<< "$entry"
         if [[ -z $entry || ${words[1]} != "$build" ]]; then
-          verdict "$dir" error "no line ${test#list $build } at $build in tests.txt"
+          verdict "$result" error "no line ${test#list $build } at $build in tests.txt"
           return
         fi
         arguments=$(sed -E 's/^[^ ]+ +[^ ]+ +[^ ]+ +//' <<< "$entry")
@@ -148,13 +155,16 @@ run_test() {
       fi
       arguments=${arguments//\{build\}/$out}
 
-      (cd "$dir" && timeout "$limit" bash dv/tests/build_sim.sh "$dir/build" "$build") > "$dir/build.log" 2>&1
+      # -O1 compiles in 60 to 80 % of the -O2 time, and these short runs
+      # need no more.
+      (cd "$dir" && SIM_JOBS=$build_jobs SIM_OPT=-O1 \
+        timeout "$limit" bash dv/tests/build_sim.sh "$dir/build" "$build") > "$result/build.log" 2>&1
       status=$?
       if [[ $status -eq 124 ]]; then
-        verdict "$dir" time-out "build after $limit s"
+        verdict "$result" time-out "build after $limit s"
         return
       elif [[ $status -ne 0 ]]; then
-        verdict "$dir" "no build" "$(grep -m 1 -E '%Error|error:' "$dir/build.log")"
+        verdict "$result" "no build" "$(grep -m 1 -E '%Error|error:' "$result/build.log")"
         return
       fi
 
@@ -163,20 +173,20 @@ run_test() {
         +verilator+rand+reset+2 +verilator+seed+"$seed") > "$log" 2>&1
       status=$?
       if [[ $status -eq 124 ]]; then
-        verdict "$dir" time-out "run after $limit s"
+        verdict "$result" time-out "run after $limit s"
       elif [[ $status -eq 2 ]] && grep -q '^usage' "$log"; then
-        verdict "$dir" error "$(grep -m 1 '^etna_sim:' "$log")"
+        verdict "$result" error "$(grep -m 1 '^etna_sim:' "$log")"
       elif [[ $status -eq 0 ]] && grep -qE '^etna_sim .*: PASS' "$log"; then
-        verdict "$dir" pass "$(grep -E '^etna_sim ' "$log" | tail -1)"
+        verdict "$result" pass "$(grep -E '^etna_sim ' "$log" | tail -1)"
       elif [[ $status -gt 128 ]]; then
-        verdict "$dir" fail "simulator ended by signal $((status - 128))"
+        verdict "$result" fail "simulator ended by signal $((status - 128))"
       else
-        verdict "$dir" fail "$(grep -m 1 -E '^FAIL' "$log" || echo "exit status $status")"
+        verdict "$result" fail "$(grep -m 1 -E '^FAIL' "$log" || echo "exit status $status")"
       fi
       ;;
 
     *)
-      verdict "$dir" error "unknown test kind '${words[0]}'"
+      verdict "$result" error "unknown test kind '${words[0]}'"
       ;;
   esac
 }
@@ -184,17 +194,39 @@ run_test() {
 # -----------------------------------------------------------------------------
 # Baseline and fault jobs
 # -----------------------------------------------------------------------------
+# Baseline tests at one top-level build share one unmutated copy, so that
+# build is made once. Each unit test has a copy of its own.
 baseline() {
-  local dir=$out/baseline_$1 job_start=$SECONDS
+  local dir=$out/copy_$1 index job_start
+  shift
   rm -rf "$dir"
   cp -r "$out/tree" "$dir"
-  run_test "$dir" "$2"
+  for index in "$@"; do
+    job_start=$SECONDS
+    rm -rf "$out/baseline_$index"
+    run_test "$dir" "${tests[$index]}" "$out/baseline_$index"
+  done
 }
 
 mutant() {
   local id=$1 dir=$out/$1 job_start=$SECONDS
   rm -rf "$dir"
   cp -r "$out/tree" "$dir"
+
+  # A proof script applies the fault to its own copy of the tree
+  if [[ ${waiver_of[$id]} =~ ^equivalent:\ (dv/formal/[^,]+) ]]; then
+    local script=${BASH_REMATCH[1]} status
+    (cd "$dir" && timeout "$proof_limit" bash "$script" "$dir/formal") > "$dir/test.log" 2>&1
+    status=$?
+    if [[ $status -eq 0 ]]; then
+      verdict "$dir" proved "$(tail -1 "$dir/test.log")"
+    elif [[ $status -eq 124 ]]; then
+      verdict "$dir" time-out "proof after $proof_limit s"
+    else
+      verdict "$dir" "not proved" "$(tail -1 "$dir/test.log")"
+    fi
+    return
+  fi
   local where
   where=$(python3 -c 'import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
@@ -213,7 +245,7 @@ open(path, "w").write("\n".join(lines))' "$dir/${file_of[$id]}" "${line_of[$id]}
     verdict "$dir" "line gone" "$where"
     return
   fi
-  run_test "$dir" "${test_of[$id]}"
+  run_test "$dir" "${test_of[$id]}" "$dir"
 }
 
 running=0
@@ -226,8 +258,19 @@ launch() {
   running=$((running + 1))
 }
 
+declare -A group_of
+groups=()
 for index in "${!tests[@]}"; do
-  launch baseline "$index" "${tests[$index]}"
+  read -r kind build _ <<< "${tests[$index]}"
+  key=$index
+  [[ $kind == list || $kind == sim ]] && key=$build
+  [[ -n ${group_of[$key]:-} ]] || groups+=("$key")
+  group_of[$key]+=" $index"
+done
+
+for key in "${groups[@]}"; do
+  # shellcheck disable=SC2086
+  launch baseline "$key" ${group_of[$key]}
 done
 for id in "${ids[@]}"; do
   launch mutant "$id"
@@ -247,6 +290,7 @@ for index in "${!tests[@]}"; do
 done
 
 killed=0
+proved=0
 survived=0
 waived=0
 known=0
@@ -258,11 +302,14 @@ for id in "${ids[@]}"; do
     fail) result=killed ;;
     pass) result=survived ;;
   esac
-  if [[ ($result == killed || $result == survived) && ${baseline_of[${test_of[$id]}]} != pass ]]; then
+  if [[ $result == proved ]]; then
+    proved=$((proved + 1))
+  elif [[ ($result == killed || $result == survived) && ${baseline_of[${test_of[$id]}]} != pass ]]; then
     detail="baseline of ${test_of[$id]} did not pass"
     result="no baseline"
   fi
   case $result in
+    proved) ;;
     killed) killed=$((killed + 1)) ;;
     survived)
       if [[ ${waiver_of[$id]} == known:* ]]; then
@@ -290,8 +337,9 @@ for id in "${unparsed[@]}"; do
 done
 
 echo "run time $((SECONDS - start_time)) s, seed $seed"
+[[ $proved -gt 0 ]] && echo "$proved proved equivalent by their proof scripts"
 [[ $waived -gt 0 ]] && echo "$waived survived and waived as equivalent"
 [[ $known -gt 0 ]] && echo "$known survived as known and are not counted"
 [[ $not_run -gt 0 ]] && echo "$not_run not run (line gone, no build, time-out, no baseline or error)"
-echo "$killed passed, $survived failed"
+echo "$((killed + proved)) passed, $survived failed"
 [[ $survived -eq 0 && $not_run -eq 0 ]]

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_units.sh : unit testbenches of the binning lane and the tree engine
+# run_units.sh : unit testbenches and reference model self-tests
 # =============================================================================
 # Usage: run_units.sh OUTDIR SEED, from the repository root.
 set -uo pipefail
@@ -8,6 +8,10 @@ set -uo pipefail
 export UNIT_OUT=${1:?OUTDIR}
 seed=${2:?SEED}
 mkdir -p "${UNIT_OUT}"
+
+# The models are compiled without C++ optimisation, which halves the engine
+# builds. Their runs still take well under a minute.
+export VERILATOR_EXTRA=${VERILATOR_EXTRA:-"-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"}
 
 passed=0
 failed=0
@@ -34,6 +38,16 @@ for config in "16 4" "32 5" "64 6" "64 8"; do
   set -- ${config}
   start "engine_f$1_d$2" bash dv/unit/engine/run.sh "$1" "$2" "${seed}"
 done
+
+# Reference model self-tests
+model_test() {
+  local name=$1
+  shift
+  g++ -std=c++17 -O1 -Wall -Idv/model "$@" -o "${UNIT_OUT}/${name}" && "${UNIT_OUT}/${name}"
+}
+start ref_model model_test test_ref_model dv/model/test_ref_model.cpp dv/model/etn_ref_model.cpp \
+  dv/model/etn_play_model.cpp
+start spy_model model_test test_spy_model dv/model/test_spy_model.cpp dv/model/etn_spy_model.cpp
 
 for index in "${!pids[@]}"; do
   name=${names[${index}]}
