@@ -121,6 +121,7 @@ struct Crossing {
   uint32_t orbit = 0;
   int status = kStatusMissing;
   bool slot_taken = false;
+  bool play = false;
   bool run = false;
   bool orbit_error = false;
   std::array<int16_t, kMaxFeatures> features{};
@@ -166,6 +167,7 @@ struct RefModel::Impl {
   void end_event(Crossing& window, int status);
   void frame_beat(const CycleIn& in, Crossing& window);
   void close_window(Crossing& window);
+  void take_line(const CycleIn& in, Crossing& window);
   void decide(const CycleIn& in, Crossing& crossing);
 };
 
@@ -433,6 +435,26 @@ void RefModel::Impl::close_window(Crossing& window) {
 }
 
 // ---------------------------------------------------------------------------
+// Playback
+// ---------------------------------------------------------------------------
+// The framer state left by the stream is abandoned, so the stream restarts in
+// IDLE at the first crossing that is not from playback.
+void RefModel::Impl::take_line(const CycleIn& in, Crossing& window) {
+  window.play = true;
+  window.slot_taken = true;
+  framer = Framer::Idle;
+  beat_count = 0;
+  if (in.play_ready) {
+    window.status = kStatusValid;
+    window.features.fill(0);
+    std::copy(in.play_features.begin(), in.play_features.begin() + params.features, window.features.begin());
+  } else {
+    window.status = kStatusPlayMiss;
+    counters.play_missed++;
+  }
+}
+
+// ---------------------------------------------------------------------------
 // Decision and trigger word
 // ---------------------------------------------------------------------------
 void RefModel::Impl::decide(const CycleIn& in, Crossing& crossing) {
@@ -441,6 +463,7 @@ void RefModel::Impl::decide(const CycleIn& in, Crossing& crossing) {
   const int16_t* features = crossing.status == kStatusValid ? crossing.features.data() : zero_event.data();
   std::array<int32_t, kMaxClasses> scores = evaluate(features);
   uint8_t classes = class_bits(scores);
+  std::copy(features, features + kMaxFeatures, crossing.expected.features.begin());
 
   // prescale, old value and count in a write cycle. A PRESCALE of 0 does not
   // advance the count, which is unobservable because any change clears it.
@@ -463,6 +486,7 @@ void RefModel::Impl::decide(const CycleIn& in, Crossing& crossing) {
   word.set_field(kFieldBx, 12, crossing.bx);
   word.set_field(kFieldOrbit, 16, crossing.orbit & 0xFFFF);
   word.set_field(kFieldStatus, 3, static_cast<uint64_t>(crossing.status));
+  word.set_field(kFieldPlay, 1, crossing.play);
   word.set_field(kFieldRun, 1, crossing.run);
   word.set_field(kFieldModel, 1, model);
   word.set_field(kFieldOrbitErr, 1, crossing.orbit_error);
@@ -511,9 +535,12 @@ void RefModel::Impl::step(const CycleIn& in) {
   // window of the current crossing, then the crossing at its decision cycle
   if (locked) {
     Crossing& window = flight.back();
-    if (phase == 0) window.run = in.run;
-    if (in.tvalid) frame_beat(in, window);
-    if (phase == kPhases - 1) close_window(window);
+    if (phase == 0) {
+      window.run = in.run;
+      if (in.play) take_line(in, window);
+    }
+    if (in.tvalid && !window.play) frame_beat(in, window);
+    if (phase == kPhases - 1 && !window.play) close_window(window);
     for (Crossing& crossing : flight)
       if (crossing.start + t_decide == now) decide(in, crossing);
   }

@@ -83,6 +83,8 @@ uint32_t crc32(const uint8_t* data, std::size_t size);
 // prescale_write[c] while prescale[c] still holds the old value, and the new
 // value is given from the next cycle on. model_ok is STATUS.MODEL_OK as the
 // block holds it in the cycle, so the load timing comes from the testbench.
+// The playback fields are read at cycle 0 of a crossing only. A crossing with
+// play set ignores the stream for its whole window.
 struct CycleIn {
   bool rst_n = false;
   bool orbit = false;
@@ -97,6 +99,11 @@ struct CycleIn {
   uint32_t orbit_len = 3564;
   std::array<uint32_t, 4> prescale{{1, 1, 1, 1}};
   std::array<bool, 4> prescale_write{};  // a PRESCALE write accepted this cycle
+
+  // playback, at cycle 0 of a crossing
+  bool play = false;        // the crossing takes a playback line
+  bool play_ready = false;  // its line is buffered and not an error line
+  std::array<int16_t, kMaxFeatures> play_features{};  // the line, zero past FEATURES
 };
 
 struct Word {
@@ -108,12 +115,13 @@ struct Word {
 // Expected trigger word with the cycle it must appear in. Cycles are indexed by
 // the number of step() calls made before the one that carries the cycle, so
 // the first step() after construction is cycle 0 and a reset does not restart
-// the count. PLAY is always 0 because playback is not modelled.
+// the count.
 struct Expected {
   uint64_t cycle = 0;  // count of step() calls before the one it appears in
   uint64_t seq = 0;    // crossing number since lock, 0 at the lock crossing
   Word word;
   bool model_defined = false;  // scores and class bits defined (MODEL bit)
+  std::array<int16_t, kMaxFeatures> features{};  // features as evaluated, zero past FEATURES
 };
 
 // Totals since the last reset, neither cleared by register writes nor
@@ -129,6 +137,7 @@ struct Counters {
   uint32_t extra_events = 0;
   uint32_t stray_beats = 0;
   uint32_t orbit_errors = 0;
+  uint32_t play_missed = 0;  // ERR_PLAY
 };
 
 // MODEL_BASE, MODEL_LEN, MODEL_LINE and MODEL_STRIDE as latched at the start

@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include "etn_ref_model.h"
+#include "etn_play_model.h"
 
 #include <algorithm>
 #include <chrono>
@@ -421,6 +422,7 @@ void expect_counters(const etn::Counters& got, const etn::Counters& want, const 
   check_eq(got.extra_events, want.extra_events, name + " ERR_EXTRA");
   check_eq(got.stray_beats, want.stray_beats, name + " ERR_STRAY");
   check_eq(got.orbit_errors, want.orbit_errors, name + " ERR_ORBIT");
+  check_eq(got.play_missed, want.play_missed, name + " ERR_PLAY");
 }
 
 // ---------------------------------------------------------------------------
@@ -1065,6 +1067,401 @@ void test_prescale() {
 }
 
 // ---------------------------------------------------------------------------
+// Crossings from playback
+// ---------------------------------------------------------------------------
+void set_play(CycleIn& in, const Params& p, bool ready, const std::vector<int16_t>& features) {
+  in.play = true;
+  in.play_ready = ready;
+  in.play_features.fill(0);
+  for (int f = 0; f < p.features; f++) in.play_features[f] = features[f];
+}
+
+void test_play_crossings() {
+  Params p;
+  Model m = always_candidate(p);
+  std::vector<int16_t> line = Bench::features_of(p, 100);
+  Bench b(m);
+  b.event_at(0, 0);
+  b.event(1, {2, 3, 4, 5, 6, 7, 8}, true, false);         // late, leaves DROP
+  b.beats[20] = BeatAt{2, 5, false, false};               // stray, extra and
+  b.event(2, {1, 2, 3, 4, 5, 6, 7, 8});                   // short beats under
+  b.beats[29] = BeatAt{2, 0, true, true};                 // playback are ignored
+  b.event_at(3, 0);
+  b.beats[40] = BeatAt{4, 7, false, false};               // IDLE again, so stray
+  b.event(4, {1, 2, 3, 4, 5, 6, 7, 8});
+  b.event_at(5, 0);
+  b.run(6, [&](int offset, CycleIn& in) {
+    if (offset == 20) set_play(in, p, true, line);
+    if (offset == 30) set_play(in, p, false, line);
+    if (offset == 25 || offset == 35) set_play(in, p, false, line);  // read at cycle 0 only
+  });
+
+  const Expected* played = b.word_of(2);
+  const Expected* missed = b.word_of(3);
+  check(played && missed, "play words present");
+  if (!played || !missed) return;
+  Fields f = decode(*played);
+  check_eq(f.status, 0, "play valid status");
+  check_eq(f.play, 1, "play valid PLAY bit");
+  check(std::array<int32_t, 4>{f.score[0], f.score[1], f.score[2], f.score[3]} == reference_scores(m, line),
+        "play valid scores");
+  check_eq(f.trigger, 15, "play valid unmasked");
+  check(std::equal(line.begin(), line.end(), played->features.begin()), "play valid features as evaluated");
+
+  Fields g = decode(*missed);
+  check_eq(g.status, 5, "playmiss status");
+  check_eq(g.play, 1, "playmiss PLAY bit");
+  std::vector<int16_t> zero(p.features, 0);
+  check(std::array<int32_t, 4>{g.score[0], g.score[1], g.score[2], g.score[3]} == reference_scores(m, zero),
+        "playmiss scores of the invalid event");
+  check_eq(g.trigger, 0, "playmiss masked");
+  check(std::all_of(missed->features.begin(), missed->features.end(), [](int16_t v) { return v == 0; }),
+        "playmiss features zero");
+
+  b.expect_crossing(0, 0, "stream before playback");
+  b.expect_crossing(1, 3, "late before playback");
+  b.expect_crossing(4, 0, "stream after playback");
+  b.expect_crossing(5, 0, "second stream crossing after playback");
+  for (int n : {0, 1, 4, 5})
+    check_eq(decode(*b.word_of(n)).play, 0, "stream crossing " + std::to_string(n) + " PLAY bit");
+  const etn::Counters& c = b.model.counters();
+  check_eq(c.play_missed, 1, "ERR_PLAY");
+  check_eq(c.late_events, 1, "ERR_LATE around playback");
+  check_eq(c.stray_beats, 1, "ERR_STRAY, framer restarts in IDLE");
+  check_eq(c.short_events + c.long_events + c.extra_events, 0, "no framing count under playback");
+  check_eq(c.missing_events, 10, "ERR_MISSING of the empty tail only");
+}
+
+void test_play_lock_crossing() {
+  Params p{16, 4, 4, 1};
+  Model m = always_candidate(p);
+  std::vector<int16_t> line = Bench::features_of(p, 7);
+  Bench b(m);
+  b.event_at(1, 0);
+  b.run(2, [&](int offset, CycleIn& in) {
+    if (offset == 0) set_play(in, p, true, line);
+  });
+  const Expected* first = b.word_of(0);
+  check(first != nullptr, "lock crossing word present");
+  if (!first) return;
+  Fields f = decode(*first);
+  check(f.play == 1 && f.status == 0 && f.seq == 0, "lock crossing from playback");
+  check(std::array<int32_t, 4>{f.score[0], f.score[1], f.score[2], f.score[3]} == reference_scores(m, line),
+        "lock crossing scores from the line");
+  b.expect_crossing(1, 0, "stream crossing after the lock crossing");
+}
+
+// ---------------------------------------------------------------------------
+// Playback unit
+// ---------------------------------------------------------------------------
+uint8_t memory_byte(uint32_t addr) { return static_cast<uint8_t>((addr * 2654435761u) >> 24); }
+
+struct PlayRig {
+  Params params;
+  int beats;
+  std::vector<std::string> faults;
+  etn::PlayModel model;
+  etn::PlayIn in;
+  uint64_t cycle = 0;
+  etn::PlayOut out;
+  std::vector<etn::PlayOut> takes;
+  bool read_error = false;
+
+  explicit PlayRig(const Params& p)
+      : params(p), beats(p.features / 8),
+        model(p, memory_byte, [this](uint64_t, const std::string& text) { faults.push_back(text); }) {
+    in.rst_n = true;
+  }
+
+  void setup(uint32_t base, uint32_t stride, uint32_t lines, uint32_t frames) {
+    in.regs.enable = true;
+    in.regs.base = base;
+    in.regs.stride = stride;
+    in.regs.lines = lines;
+    in.regs.frames = frames;
+  }
+
+  etn::PlayOut step(const etn::PlayPins& pins = etn::PlayPins{}, bool start = false) {
+    in.pins = pins;
+    in.crossing_start = start;
+    out = model.step(in, cycle++);
+    if (out.take) takes.push_back(out);
+    read_error = read_error || out.read_error;
+    return out;
+  }
+
+  void idle(int cycles) {
+    for (int i = 0; i < cycles; i++) step();
+  }
+
+  void ar(uint32_t addr, uint32_t count, uint32_t id = 1) {
+    etn::PlayPins pins;
+    pins.arvalid = pins.arready = true;
+    pins.arid = id;
+    pins.araddr = addr;
+    pins.arlen = count - 1;
+    pins.arsize = 4;
+    pins.arburst = 1;
+    step(pins);
+  }
+
+  // count beats of a read, error on beat error_beat, RLAST on the last unless
+  // the read goes on
+  void burst(uint32_t count, int error_beat = -1, bool ends = true) {
+    for (uint32_t k = 0; k < count; k++) {
+      etn::PlayPins pins;
+      pins.rvalid = pins.rready = true;
+      pins.rid = 1;
+      pins.rresp = static_cast<int>(k) == error_beat ? 2 : 0;
+      pins.rlast = ends && k + 1 == count;
+      step(pins);
+    }
+  }
+
+  bool start() { return step(etn::PlayPins{}, true).take; }
+
+  bool fault_with(const std::string& words) const {
+    for (const std::string& text : faults)
+      if (text.find(words) != std::string::npos) return true;
+    return false;
+  }
+
+  std::array<int16_t, etn::kMaxFeatures> line_at(uint32_t addr) const {
+    std::array<int16_t, etn::kMaxFeatures> x{};
+    for (int f = 0; f < params.features; f++)
+      x[f] = static_cast<int16_t>(memory_byte(addr + 2 * f) | (memory_byte(addr + 2 * f + 1) << 8));
+    return x;
+  }
+};
+
+// F16 lines are 2 beats. Frames of 10 contiguous lines at 0x1000 (320 bytes):
+// store 0 at 0x1000, store 1 at 0x1140.
+void test_play_switch_and_take() {
+  PlayRig rig(Params{16, 4, 4, 1});
+  rig.setup(0x1000, 32, 10, 2);
+  rig.step();
+  check(rig.model.enabled() && rig.model.busy(), "play enable in the first cycle");
+  rig.ar(0x1000, 16);  // lines 0-7
+  rig.ar(0x1100, 4);   // lines 8-9, end of frame 0
+  rig.ar(0x1140, 16);  // frame 1 in store 1, lines 10-17
+  rig.ar(0x1240, 4);   // lines 18-19
+  rig.ar(0x1000, 16);  // frame 2 back in store 0, lines 20-27
+  check(rig.faults.empty(), "contiguous reads accepted");
+  check_eq(rig.model.stats().max_reserved, 28, "lines reserved");
+  check_eq(rig.model.outstanding(), 5, "reads outstanding");
+  rig.burst(16);
+  rig.burst(4);
+  rig.burst(16);
+  rig.burst(4);
+  rig.burst(8, 7, false);  // lines 20-23, line 23 with an error beat
+  uint64_t last = rig.cycle - 1;
+  check_eq(rig.model.buffered(last + 1), 23, "line buffered two cycles after its last beat");
+  check_eq(rig.model.buffered(last + 2), 24, "24 lines buffered");
+  check(!rig.start(), "no switch with 23 lines buffered");
+  check(rig.start(), "switch with 24 lines buffered, error line included");
+  check(rig.read_error, "error beat flagged");
+  const etn::PlayOut& first = rig.takes.back();
+  check(first.ready && first.line == 0 && first.frame_start && !first.frame_done, "line 0 of frame 0 taken");
+  check(first.features == rig.line_at(0x1000), "line 0 features from its store");
+  for (int n = 1; n < 26; n++) rig.start();
+  const auto& takes = rig.takes;
+  check(takes[9].frame_done && takes[9].frame == 0 && takes[10].frame_start, "frame 0 done at line 9");
+  check(takes[12].ready && takes[12].features == rig.line_at(0x1180), "line 2 of frame 1 from store 1");
+  check(!takes[23].ready && takes[23].miss, "error line is a playmiss");
+  check(!takes[24].ready && takes[24].miss, "line in flight is a playmiss");
+  check_eq(rig.model.stats().misses, 3, "playmiss count");
+  rig.burst(8);  // lines 24-27 arrive, 24 and 25 already taken
+  check_eq(rig.model.outstanding(), 0, "every read returned");
+  rig.idle(2);
+  rig.start();
+  check(rig.takes.back().ready && rig.takes.back().line == 26, "line 26 buffered after the missed ones");
+  check_eq(rig.model.stats().dropped_beats, 4, "beats of taken lines dropped");
+  check(rig.faults.empty(), "no fault in the switch case");
+  for (const std::string& text : rig.faults) std::printf("  %s\n", text.c_str());
+}
+
+void test_play_read_rules() {
+  const Params f16{16, 4, 4, 1};
+  struct Case {
+    std::string name;
+    std::function<void(PlayRig&)> run;
+    std::string fault;  // empty when the reads are legal
+  };
+  const std::vector<Case> cases = {
+      {"wrong store", [](PlayRig& r) { r.setup(0x1000, 32, 10, 2); r.step(); r.ar(0x1020, 2); },
+       "expected the start of store"},
+      {"wrong line", [](PlayRig& r) { r.setup(0x1000, 32, 10, 2); r.step(); r.ar(0x1000, 2); r.ar(0x1040, 2); },
+       "expected 0x1020"},
+      {"several strided lines", [](PlayRig& r) { r.setup(0x1000, 64, 10, 2); r.step(); r.ar(0x1000, 4); },
+       "several lines with PLAY_STRIDE"},
+      {"two frames in a read",
+       [](PlayRig& r) { r.setup(0x1000, 32, 10, 2); r.step(); r.ar(0x1000, 16); r.ar(0x1100, 6); },
+       "lines of two frames"},
+      {"part of a line", [](PlayRig& r) { r.setup(0x1000, 32, 10, 2); r.step(); r.ar(0x1000, 1); },
+       "ends inside the line"},
+      {"line across 4 KB in one burst", [](PlayRig& r) { r.setup(0x1FF0, 32, 10, 2); r.step(); r.ar(0x1FF0, 2); },
+       "crosses 4 KB after 1 beats"},
+      {"line across 4 KB in two bursts",
+       [](PlayRig& r) { r.setup(0x1FF0, 32, 10, 2); r.step(); r.ar(0x1FF0, 1); r.ar(0x2000, 1); r.ar(0x2010, 16); },
+       ""},
+      {"split line joined to the next",
+       [](PlayRig& r) { r.setup(0x1FF0, 32, 10, 2); r.step(); r.ar(0x1FF0, 1); r.ar(0x2000, 3); },
+       "joins the end of a split line"},
+      {"lines across 4 KB", [](PlayRig& r) { r.setup(0x1F80, 32, 10, 2); r.step(); r.ar(0x1F80, 16); },
+       "crosses a 4 KB boundary"},
+      {"33 lines reserved",
+       [](PlayRig& r) {
+         r.setup(0x1000, 32, 64, 1);
+         r.step();
+         for (int k = 0; k < 4; k++) r.ar(0x1000 + 256 * k, 16);
+         r.ar(0x1400, 2);
+       },
+       "reserves 33 lines"},
+      {"space freed by a take",
+       [](PlayRig& r) {
+         r.setup(0x1000, 32, 64, 1);
+         r.step();
+         for (int k = 0; k < 3; k++) r.ar(0x1000 + 256 * k, 16);
+         for (int k = 0; k < 3; k++) r.burst(16);
+         r.idle(2);
+         r.start();
+         r.ar(0x1300, 16);
+         r.ar(0x1400, 2);
+       },
+       ""},
+      {"17 beats", [](PlayRig& r) { r.setup(0x1000, 64, 10, 2); r.step(); r.ar(0x1000, 17); }, "of 17 beats"},
+      {"request while not enabled", [](PlayRig& r) { r.setup(0x1000, 32, 10, 0); r.step(); r.ar(0x1000, 2); },
+       "while playback is not enabled"},
+      {"loader read ignored", [](PlayRig& r) { r.setup(0x1000, 32, 10, 2); r.step(); r.ar(0x9000, 16, 0); }, ""},
+      {"beat with no read", [](PlayRig& r) { r.setup(0x1000, 32, 10, 2); r.step(); r.burst(1); },
+       "no playback read outstanding"},
+  };
+  for (const Case& c : cases) {
+    PlayRig rig(f16);
+    c.run(rig);
+    if (c.fault.empty()) {
+      check(rig.faults.empty(), "play read rule " + c.name + " accepted");
+      for (const std::string& text : rig.faults) std::printf("  %s\n", text.c_str());
+    } else {
+      check(rig.fault_with(c.fault), "play read rule " + c.name + " flagged");
+      if (!rig.fault_with(c.fault))
+        for (const std::string& text : rig.faults) std::printf("  %s\n", text.c_str());
+    }
+  }
+}
+
+void test_play_enable_and_drain() {
+  PlayRig rig(Params{16, 4, 4, 1});
+  rig.setup(0x1000, 32, 10, 0);
+  rig.step();
+  rig.in.regs.frames = 33;
+  rig.step();
+  rig.in.regs.frames = 2;
+  rig.in.regs.lines = 0;
+  rig.step();
+  check(!rig.model.enabled() && !rig.model.busy(), "no enable with PLAY_FRAMES 0 or 33 or PLAY_LINES 0");
+  rig.in.regs.lines = 10;
+  check(rig.step().enabled, "enable once the registers are in range");
+
+  rig.ar(0x1000, 16);
+  rig.burst(3);
+  rig.in.regs.enable = false;
+  check(rig.step().disabled, "disable seen in the cycle after the write");
+  check(rig.model.busy() && !rig.model.source(), "draining after the disable");
+  check(!rig.start(), "no line taken after the disable");
+  rig.in.regs.enable = true;
+  rig.in.regs.base = 0x8000;
+  rig.idle(3);
+  check(!rig.model.enabled(), "no enable while a read drains");
+  rig.ar(0x8000, 2);
+  check(rig.fault_with("draining after a disable"), "request while draining flagged");
+  rig.faults.clear();
+  rig.burst(13);  // the first read drains
+  rig.burst(2);   // the one issued while draining
+  check(rig.model.stats().dropped_beats == 15, "drained beats dropped");
+  check(rig.step().enabled, "enable in the cycle after the last beat");
+  check_eq(rig.model.held().base, 0x8000, "new PLAY_BASE taken at the enable");
+  rig.ar(0x8000, 16);
+  check(rig.faults.empty(), "first read of the new enable at its base");
+
+  // held registers, low bits of base and stride ignored
+  PlayRig low(Params{32, 5, 5, 2});
+  low.setup(0x200F, 0x4C, 3, 2);
+  low.step();
+  low.in.regs.base = 0x9000;
+  low.in.regs.lines = 1;
+  low.ar(0x2000, 4);
+  low.ar(0x2040, 4);
+  low.ar(0x2080, 4);
+  low.ar(0x20C0, 4);  // frame 1, store 1 at 0x2000 + 3 x 0x40
+  check(low.faults.empty(), "registers held from the enable, low bits ignored");
+  for (const std::string& text : low.faults) std::printf("  %s\n", text.c_str());
+
+  // reset abandons everything
+  PlayRig reset(Params{16, 4, 4, 1});
+  reset.setup(0x1000, 32, 10, 2);
+  reset.step();
+  reset.ar(0x1000, 16);
+  reset.in.rst_n = false;
+  reset.step();
+  check(!reset.model.busy() && !reset.model.enabled(), "reset abandons reads");
+  reset.in.rst_n = true;
+  reset.step();
+  reset.ar(0x1000, 16);
+  check(reset.faults.empty(), "reads restart at line 0 after reset");
+}
+
+// Lines taken before their read may be left unread, later ones may not
+void test_play_skip() {
+  PlayRig rig(Params{16, 4, 4, 1});
+  rig.setup(0x1000, 64, 40, 1);
+  rig.step();
+  for (uint32_t n = 0; n < 24; n++) rig.ar(0x1000 + 64 * n, 2);
+  for (int n = 0; n < 24; n++) rig.burst(2);
+  rig.idle(2);
+  for (int n = 0; n < 26; n++) rig.start();
+  check_eq(static_cast<long long>(rig.model.taken()), 26, "lines taken past the reads");
+  check_eq(static_cast<long long>(rig.model.stats().misses), 2, "unread lines missed");
+  rig.ar(0x1000 + 64 * 26, 2);
+  check(rig.faults.empty(), "read leaves out lines already taken");
+  check_eq(static_cast<long long>(rig.model.stats().skipped_lines), 2, "lines left unread");
+  rig.ar(0x1000 + 64 * 28, 2);
+  check(rig.fault_with("expected 0x16c0"), "line not yet taken left out flagged");
+}
+
+// Strided stores of 2 lines at 0x4000 with stride 64: store s at 0x4000 + 128 s.
+// The park settings of a frame are those in force from the first read of the
+// frame before up to its own first read.
+void test_play_park() {
+  PlayRig rig(Params{16, 4, 4, 1});
+  rig.setup(0x4000, 64, 2, 4);
+  rig.in.regs.park = 3;
+  rig.in.regs.park_mode = true;
+  rig.step();
+  rig.ar(0x4180, 2);  // frame 0 parked in store 3
+  rig.ar(0x41C0, 2);
+  rig.ar(0x4180, 2);  // frame 1, park mode over its whole window
+  rig.ar(0x41C0, 2);
+  rig.in.regs.park_mode = false;
+  rig.step();
+  rig.ar(0x4100, 2);  // frame 2 at ring position 2, store 3 also allowed
+  rig.ar(0x4140, 2);
+  rig.ar(0x4180, 2);  // frame 3 at ring position 3
+  rig.ar(0x41C0, 2);
+  rig.in.regs.park_mode = true;
+  rig.in.regs.park = 2;
+  rig.step();
+  rig.ar(0x4100, 2);  // frame 4 parked in store 2, ring position 0 also allowed
+  rig.ar(0x4140, 2);
+  check(rig.faults.empty(), "park and ring stores accepted");
+  for (const std::string& text : rig.faults) std::printf("  %s\n", text.c_str());
+  check_eq(rig.model.stats().parked_frames, 3, "parked frames");
+  check_eq(rig.model.stats().ring_frames, 2, "frames on the ring");
+  rig.ar(0x4080, 2);  // frame 5 at ring position 1 while parked
+  check(rig.fault_with("expected the start of store 2 (0x4100)"), "ring store with park mode on flagged");
+}
+
+// ---------------------------------------------------------------------------
 // Throughput
 // ---------------------------------------------------------------------------
 void test_throughput() {
@@ -1130,6 +1527,13 @@ int main() {
   test_model_ok_window();
   test_run_and_status_mask();
   test_prescale();
+  test_play_crossings();
+  test_play_lock_crossing();
+  test_play_switch_and_take();
+  test_play_read_rules();
+  test_play_enable_and_drain();
+  test_play_skip();
+  test_play_park();
   test_throughput();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

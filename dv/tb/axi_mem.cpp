@@ -4,6 +4,7 @@
 
 #include "axi_mem.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace {
@@ -18,7 +19,6 @@ constexpr int      kMaxReads    = 16;
 constexpr uint32_t kIdLoader    = 0;
 constexpr uint32_t kIdPlay      = 1;
 constexpr uint32_t kIdSpy       = 2;
-constexpr int      kWriteDelay  = 2;
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -36,11 +36,18 @@ bool same_request(const AxiManagerOut& a, const AxiManagerOut& b, bool read) {
 
 }  // namespace
 
-AxiMem::AxiMem(uint64_t seed, Report report) : report_(std::move(report)), rng_(seed) {}
+AxiMem::AxiMem(uint64_t seed, Report report)
+    : report_(std::move(report)), rng_(seed), write_rng_(seed * 6364136223846793005ull + 1442695040888963407ull) {}
 
 bool AxiMem::chance(int percent) {
   if (percent <= 0) return false;
   return static_cast<int>(rng_() % 100) < percent;
+}
+
+bool AxiMem::write_chance(int percent) {
+  if (percent < 0) percent = backpressure_;
+  if (percent <= 0) return false;
+  return static_cast<int>(write_rng_() % 100) < percent;
 }
 
 // ---------------------------------------------------------------------------
@@ -70,6 +77,16 @@ std::vector<uint8_t> AxiMem::read_bytes(uint32_t addr, size_t size) const {
   std::vector<uint8_t> bytes(size);
   for (size_t i = 0; i < size; ++i) bytes[i] = byte(addr + static_cast<uint32_t>(i));
   return bytes;
+}
+
+void AxiMem::inject_read(uint32_t id, uint64_t nth, uint32_t resp, int beat) {
+  read_inject_on_ = true;
+  read_inject_id_ = id;
+  read_inject_nth_ = nth;
+  read_inject_count_ = 0;
+  read_inject_resp_ = resp;
+  read_inject_beat_ = beat;
+  read_inject_sent_ = false;
 }
 
 void AxiMem::set_lines(uint32_t base, uint32_t length, uint32_t line, uint32_t stride) {
@@ -107,6 +124,9 @@ void AxiMem::reset() {
   ar_pending_ = aw_pending_ = w_pending_ = false;
   out_of_reset_ = false;
   stray_write_ = false;
+  aw_beats_ = 0;
+  w_beats_ = 0;
+  w_early_ = false;
 }
 
 // ---------------------------------------------------------------------------
@@ -119,8 +139,9 @@ void AxiMem::drive(AxiManagerIn& pins, uint64_t cycle) {
   }
 
   arready_ = !chance(backpressure_);
-  awready_ = !chance(backpressure_);
-  wready_ = !chance(backpressure_);
+  bool stalled = cycle >= stall_from_ && cycle < stall_to_;
+  awready_ = !write_chance(aw_pressure_) && !stalled;
+  wready_ = !write_chance(w_pressure_) && !stalled;
 
   if (!rvalid_ && !reads_.empty() && cycle >= reads_.front().ready_cycle && !chance(backpressure_)) {
     const Read& head = reads_.front();
@@ -129,12 +150,14 @@ void AxiMem::drive(AxiManagerIn& pins, uint64_t cycle) {
     rlast_ = head.sent == head.len;
     rresp_ = kRespOkay;
     if (inject_on_ && inject_addr_ >= raddr_ && inject_addr_ < raddr_ + kBeat) rresp_ = inject_resp_;
+    bool marked = head.error_beat == kEveryBeat || head.error_beat == static_cast<int>(head.sent);
+    if (head.error_resp != kRespOkay && marked) rresp_ = head.error_resp;
     for (uint32_t i = 0; i < kBeat; ++i) rdata_[i] = byte(raddr_ + i);
     rvalid_ = true;
   }
 
   if (!bvalid_ && !responses_.empty() && cycle >= responses_.front().ready_cycle &&
-      !chance(backpressure_)) {
+      !write_chance(b_pressure_)) {
     bid_ = responses_.front().id;
     bresp_ = responses_.front().resp;
     responses_.pop_front();
@@ -231,7 +254,7 @@ void AxiMem::retire_writes(uint64_t cycle) {
     for (uint32_t i = 0; i < kBeat; ++i)
       if (beat.strb & (1u << i)) write_bytes(addr + i, &beat.data[i], 1);
     if (write_beat_ == head.len || beat.last) {
-      responses_.push_back({head.id, kRespOkay, cycle + kWriteDelay});
+      responses_.push_back({head.id, head.resp, cycle + static_cast<uint64_t>(std::max(write_latency_, 1))});
       writes_.pop_front();
       write_beat_ = 0;
       ++write_bursts_;
@@ -264,6 +287,11 @@ void AxiMem::sample(const AxiManagerOut& pins, bool rst_n, bool rst_n_before, ui
   if (pins.arvalid && arready_) {
     check_read_request(pins, cycle);
     reads_.push_back({pins.arid, pins.araddr, pins.arlen & 0xFFu, 0, cycle + static_cast<uint64_t>(latency_)});
+    if (read_inject_on_ && pins.arid == read_inject_id_ && ++read_inject_count_ == read_inject_nth_) {
+      reads_.back().error_resp = read_inject_resp_;
+      reads_.back().error_beat = read_inject_beat_;
+      read_inject_on_ = false;
+    }
     if (static_cast<int>(reads_.size()) > max_outstanding_) max_outstanding_ = static_cast<int>(reads_.size());
     if (static_cast<int>(reads_.size()) > kMaxReads)
       report_(cycle, "AXI read: " + std::to_string(reads_.size()) + " reads outstanding, limit 16");
@@ -287,6 +315,7 @@ void AxiMem::sample(const AxiManagerOut& pins, bool rst_n, bool rst_n_before, ui
         watch_cycle_ = cycle;
       }
     }
+    if (head.error_resp != kRespOkay && rresp_ == head.error_resp) read_inject_sent_ = true;
     if (rresp_ != kRespOkay && !error_sent_) {
       error_sent_ = true;
       error_cycle_ = cycle;
@@ -297,11 +326,12 @@ void AxiMem::sample(const AxiManagerOut& pins, bool rst_n, bool rst_n_before, ui
     rvalid_ = false;
   }
 
-  // no write source while CTRL.SPY_EN is clear
-  bool stray = !write_source_ && (pins.awvalid || pins.wvalid);
+  // A frame finishes after SPY_EN is cleared, so writes are allowed while
+  // the testbench still expects some
+  bool stray = !write_source_ && !write_pending_ && (pins.awvalid || pins.wvalid);
   if (stray && !stray_write_)
     report_(cycle, std::string("AXI write: ") + (pins.awvalid ? "AWVALID" : "WVALID") +
-                       " high with no write source enabled (CTRL.SPY_EN clear)");
+                       " high with CTRL.SPY_EN clear and no spy write pending");
   stray_write_ = stray;
 
   // write address
@@ -309,7 +339,15 @@ void AxiMem::sample(const AxiManagerOut& pins, bool rst_n, bool rst_n_before, ui
     report_(cycle, "AXI write: AW request changed or dropped before AWREADY");
   if (pins.awvalid && awready_) {
     check_write_request(pins, cycle);
-    writes_.push_back({pins.awid, pins.awaddr, pins.awlen & 0xFFu});
+    uint32_t resp = kRespOkay;
+    if (werr_on_ && (werr_by_addr_ ? pins.awaddr == werr_addr_ : aw_count_ == werr_burst_)) {
+      resp = werr_resp_;
+      werr_on_ = false;
+      werr_sent_addr_ = pins.awaddr;
+    }
+    writes_.push_back({pins.awid, pins.awaddr, pins.awlen & 0xFFu, resp});
+    aw_beats_ += (pins.awlen & 0xFFu) + 1;
+    ++aw_count_;
   }
   aw_pending_ = pins.awvalid && !awready_;
   aw_held_ = pins;
@@ -318,11 +356,24 @@ void AxiMem::sample(const AxiManagerOut& pins, bool rst_n, bool rst_n_before, ui
   if (w_pending_ && (!pins.wvalid || pins.wdata != w_held_.wdata || pins.wstrb != w_held_.wstrb ||
                      pins.wlast != w_held_.wlast))
     report_(cycle, "AXI write: W beat changed or dropped before WREADY");
-  if (pins.wvalid && wready_) write_data_.push_back({pins.wdata, pins.wstrb, pins.wlast});
+  bool early = pins.wvalid && w_beats_ >= aw_beats_;
+  if (early && !w_early_) report_(cycle, "AXI write: WVALID before the AW of its burst was accepted");
+  w_early_ = early;
+  if (pins.wvalid && wready_) {
+    write_data_.push_back({pins.wdata, pins.wstrb, pins.wlast});
+    ++w_beats_;
+    ++w_count_;
+  }
   w_pending_ = pins.wvalid && !wready_;
   w_held_ = pins;
   retire_writes(cycle);
 
   // write response
-  if (bvalid_ && pins.bready) bvalid_ = false;
+  if (bvalid_ && pins.bready) {
+    bvalid_ = false;
+    if (bresp_ != kRespOkay) {
+      werr_sent_ = true;
+      werr_cycle_ = cycle;
+    }
+  }
 }

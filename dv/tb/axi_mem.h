@@ -75,7 +75,23 @@ class AxiMem {
   void set_backpressure(int percent) { backpressure_ = percent; }
   void inject(uint32_t addr, uint32_t resp) { inject_addr_ = addr; inject_resp_ = resp; inject_on_ = true; }
   void clear_inject() { inject_on_ = false; }
+
+  // Error response on the nth read of one ARID counted from this call, on
+  // every beat of it or on one beat only
+  void inject_read(uint32_t id, uint64_t nth, uint32_t resp, int beat = kEveryBeat);
+  bool read_inject_sent() const { return read_inject_sent_; }
+  static constexpr int kEveryBeat = -1;
   void set_write_source(bool enabled) { write_source_ = enabled; }
+
+  // write side: response latency from the last W beat, AW, W and B
+  // backpressure in percent (-1 follows set_backpressure), a stall of AW and
+  // W over cycles from..to-1, and one error response on a chosen burst
+  void set_write_latency(int cycles) { write_latency_ = cycles; }
+  void set_write_backpressure(int aw, int w, int b) { aw_pressure_ = aw; w_pressure_ = w; b_pressure_ = b; }
+  void stall_writes(uint64_t from, uint64_t to) { stall_from_ = from; stall_to_ = to; }
+  void inject_write(uint64_t burst, uint32_t resp) { werr_burst_ = burst; werr_resp_ = resp; werr_by_addr_ = false; werr_on_ = true; }
+  void inject_write_at(uint32_t addr, uint32_t resp) { werr_addr_ = addr; werr_resp_ = resp; werr_by_addr_ = true; werr_on_ = true; }
+  void set_write_pending(bool pending) { write_pending_ = pending; }
 
   // Reads of the loader (ARID 0) are checked against the image lines
   void set_lines(uint32_t base, uint32_t length, uint32_t line, uint32_t stride);
@@ -107,6 +123,11 @@ class AxiMem {
   int max_outstanding() const { return max_outstanding_; }
   int outstanding() const { return static_cast<int>(reads_.size()); }
   uint64_t write_bursts() const { return write_bursts_; }
+  uint64_t write_addresses() const { return aw_count_; }
+  uint64_t write_beats() const { return w_count_; }
+  bool write_error_sent() const { return werr_sent_; }
+  uint64_t write_error_cycle() const { return werr_cycle_; }
+  uint32_t write_error_addr() const { return werr_sent_addr_; }
 
  private:
   struct Read {
@@ -115,11 +136,14 @@ class AxiMem {
     uint32_t len;
     uint32_t sent;
     uint64_t ready_cycle;
+    uint32_t error_resp = kRespOkay;
+    int error_beat = kEveryBeat;
   };
   struct Write {
     uint32_t id;
     uint32_t addr;
     uint32_t len;
+    uint32_t resp;
   };
   struct Response {
     uint32_t id;
@@ -132,6 +156,7 @@ class AxiMem {
   void check_write_request(const AxiManagerOut& pins, uint64_t cycle);
   void check_attributes(const AxiManagerOut& pins, uint64_t cycle);
   void retire_writes(uint64_t cycle);
+  bool write_chance(int percent);
 
   Report report_;
   std::mt19937_64 rng_;
@@ -177,11 +202,41 @@ class AxiMem {
   bool inject_on_ = false;
   uint32_t inject_addr_ = 0;
   uint32_t inject_resp_ = kRespOkay;
+  bool read_inject_on_ = false;
+  uint32_t read_inject_id_ = 0;
+  uint64_t read_inject_nth_ = 0;
+  uint64_t read_inject_count_ = 0;
+  uint32_t read_inject_resp_ = kRespOkay;
+  int read_inject_beat_ = kEveryBeat;
+  bool read_inject_sent_ = false;
 
   // write source and fixed attributes
   bool write_source_ = false;
+  bool write_pending_ = false;
   bool stray_write_ = false;
   uint32_t attribute_faults_ = 0;
+
+  // write timing and faults
+  std::mt19937_64 write_rng_;
+  int write_latency_ = 2;
+  int aw_pressure_ = -1;
+  int w_pressure_ = -1;
+  int b_pressure_ = -1;
+  uint64_t stall_from_ = 0;
+  uint64_t stall_to_ = 0;
+  bool werr_on_ = false;
+  bool werr_by_addr_ = false;
+  uint64_t werr_burst_ = 0;
+  uint32_t werr_addr_ = 0;
+  uint32_t werr_resp_ = kRespOkay;
+  bool werr_sent_ = false;
+  uint64_t werr_cycle_ = 0;
+  uint32_t werr_sent_addr_ = 0;
+  uint64_t aw_count_ = 0;
+  uint64_t w_count_ = 0;
+  uint64_t aw_beats_ = 0;
+  uint64_t w_beats_ = 0;
+  bool w_early_ = false;
 
   // loader image lines
   bool lines_on_ = false;

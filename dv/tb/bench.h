@@ -8,6 +8,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
+#include <deque>
 #include <cstdlib>
 #include <fstream>
 #include <functional>
@@ -24,7 +25,9 @@
 #include "axil_master.h"
 #include "checker.h"
 #include "etn_ref_model.h"
+#include "etn_play_model.h"
 #include "etn_regs.h"
+#include "etn_spy_model.h"
 #include "model_image.h"
 #include "stream_driver.h"
 
@@ -71,7 +74,7 @@ struct RunAbort : std::runtime_error {
 // =============================================================================
 // Register map
 // =============================================================================
-enum class Kind { Const, Rw, Status, Crc, Bx, OrbitCount, Counter, IrqStatus, RateSeq, RateCount, Zero };
+enum class Kind { Const, Rw, Status, Crc, Bx, OrbitCount, Counter, IrqStatus, RateSeq, RateCount, Zero, SpyFrame, SpySkipped };
 
 struct RegInfo {
   uint32_t offset;
@@ -125,8 +128,8 @@ const RegInfo kRegs[] = {
     {ETN_SPY_LINES,     "SPY_LINES",     Kind::Rw,         0,                     0xFFFFu,     0},
     {ETN_SPY_FRAMES,    "SPY_FRAMES",    Kind::Rw,         0,                     0x3Fu,       0},
     {ETN_SPY_PARK,      "SPY_PARK",      Kind::Rw,         0,                     0x1Fu,       0},
-    {ETN_SPY_FRAME,     "SPY_FRAME",     Kind::Zero,       0,                     0,           0},
-    {ETN_SPY_SKIPPED,   "SPY_SKIPPED",   Kind::Zero,       0,                     0,           0},
+    {ETN_SPY_FRAME,     "SPY_FRAME",     Kind::SpyFrame,   0,                     0,           0},
+    {ETN_SPY_SKIPPED,   "SPY_SKIPPED",   Kind::SpySkipped, 0,                     0,           0},
     {ETN_SPY_STAT_BASE, "SPY_STAT_BASE", Kind::Rw,         0,                     0xFFFFFFFFu, 0},
     {ETN_PLAY_BASE,     "PLAY_BASE",     Kind::Rw,         0,                     0xFFFFFFFFu, 0},
     {ETN_PLAY_STRIDE,   "PLAY_STRIDE",   Kind::Rw,         0,                     0xFFFFFFFFu, 0},
@@ -167,6 +170,7 @@ inline uint32_t counter_total(const etn::Counters& counters, int index) {
     case 4: return counters.extra_events;
     case 5: return counters.stray_beats;
     case 6: return counters.orbit_errors;
+    case 7: return counters.play_missed;
     default: return 0;
   }
 }
@@ -381,11 +385,29 @@ class Bench {
   void test_rate();
   void write_scores();
 
-  // spy scenarios (spy_tests.cpp)
+  // spy scenarios and checks (spy_tests.cpp)
   void add_spy_tests(std::map<std::string, void (Bench::*)()>& tests);
+  void spy_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory, bool trig_valid,
+                 const std::array<uint8_t, 16>& word);
+  void spy_reset_mirror();
+  void spy_finish();
+  void spy_expect_read(AxilRead& read, uint64_t cycle, const RegInfo& info);
+  void spy_events();
+  etn::SpyRegs spy_regs();
+  void spy_program(const etn::SpyRegs& regs);
+  void spy_control(const etn::SpyRegs& regs);
+  void spy_run_to(int64_t target);
+  void spy_poll();
+  void spy_wait_line(uint32_t line);
+  void spy_drain();
+  void spy_report();
+  void test_spy();
 
-  // playback scenarios (play_tests.cpp)
+  // playback scenarios and checks (play_tests.cpp)
   void add_play_tests(std::map<std::string, void (Bench::*)()>& tests);
+  void play_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory, etn::CycleIn& in);
+  void play_reset_mirror();
+  void play_finish();
 
   Options options_;
   etn::Params params_;
@@ -443,8 +465,129 @@ class Bench {
   std::function<void(const AxilWrite&, uint64_t)> after_accept_;
 
   // spy state
+  struct SpyWindow {
+    uint64_t from;
+    uint64_t to;
+  };
+  struct SpyChange {
+    uint64_t from;
+    uint64_t to;
+    uint32_t value;
+  };
+  struct SpySpan {
+    uint64_t open_from;
+    uint64_t open_to;
+    uint64_t finish_from = 0;
+    uint64_t finish_to = 0;
+    bool finished = false;
+  };
+  etn::SpyModel spy_{ETN_FEATURES / 8, [this](uint64_t cycle, const std::string& text) { fail(cycle, text); }};
+  bool spy_locked_ = false;
+  uint64_t spy_lock_cycle_ = 0;
+  std::array<bool, 2> spy_sources_{};
+  std::array<std::vector<SpyWindow>, 3> spy_irq_events_;
+  std::array<std::vector<uint64_t>, 3> spy_irq_clears_;
+  std::vector<SpyWindow> spy_skips_;
+  std::vector<uint64_t> spy_skip_clears_;
+  uint32_t spy_frame_value_ = 0;
+  std::deque<SpyChange> spy_frame_changes_;
+  std::deque<SpySpan> spy_spans_;
+  uint64_t spy_reads_ = 0;
+  uint64_t spy_reads_unsettled_ = 0;
+  uint64_t spy_irq_seen_ = 0;
+  bool spy_poll_on_ = false;
+  bool spy_poll_clears_ = true;
+  ReadHandle spy_last_read_;
 
   // playback state
+  struct PlayFlag {
+    int value = 0;  // settled value, -1 where a clear met a raise in flight
+    uint64_t unsure_through = 0;
+    bool raised = false;
+    uint64_t last_raise = 0;
+    uint64_t raise_until = 0;
+    void raise(uint64_t cycle, uint64_t within);
+    void clear(uint64_t cycle);
+    void unknown() { value = -1; }
+    bool known(uint64_t cycle) const { return value >= 0 && cycle > unsure_through; }
+  };
+  struct PlaySetup {
+    uint32_t base = 0;
+    uint32_t stride = 0;
+    uint32_t lines = 1;
+    uint32_t frames = 1;
+    uint32_t park = 0;
+    bool park_mode = false;
+    int zero_every = 0;  // every n-th line of a store holds zero features
+    uint64_t seed = 0;
+  };
+  void play_expect_read(AxilRead& read, uint64_t cycle);
+  void play_fix_reads();
+  void play_store(const PlaySetup& setup);
+  void play_enable(const PlaySetup& setup);
+  void play_disable();
+  void play_run(int64_t target);
+  void play_until(const std::function<bool()>& done, int64_t crossings, const std::string& what);
+  void play_require(bool ok, const std::string& text);
+  void play_note(const std::string& name);
+  PlaySetup play_contig_setup(uint32_t base, uint32_t lines, uint32_t frames) const;
+  PlaySetup play_strided_setup(uint32_t base, uint32_t stride, uint32_t lines, uint32_t frames) const;
+  void test_play_contig();
+  void test_play_strided();
+  void test_play_toggle();
+  void test_play_rerr();
+  void test_play_park();
+  void test_play_invalid();
+  void test_play_load();
+  void test_play_reset();
+
+  std::unique_ptr<etn::PlayModel> play_;
+  std::vector<AxilRead*> play_reads_;
+  PlayFlag play_start_flag_;
+  PlayFlag play_done_flag_;
+  PlayFlag play_err_flag_;
+  uint32_t play_frame_ = 0;
+  uint64_t play_frame_unsure_ = 0;
+  bool play_src_start_ = false;
+  bool play_busy_start_ = false;
+  uint64_t play_src_change_ = 0;
+  uint64_t play_busy_change_ = 0;
+  bool play_missed_ = false;
+  uint64_t play_miss_cycle_ = 0;
+  bool play_count_unsure_ = false;
+  uint64_t play_zero_lines_ = 0;
+  uint64_t play_shared_cycles_ = 0;
+  uint64_t play_reads_in_load_ = 0;
+  uint64_t play_reads_exact_ = 0;
+  uint64_t play_reads_unsure_ = 0;
+
+  // mixed scenarios (mix_tests.cpp)
+  void add_mix_tests(std::map<std::string, void (Bench::*)()>& tests);
+  void mix_begin();
+  void mix_lag(AxilRead& read, uint64_t cycle);
+  void mix_poll();
+  void mix_tick();
+  void mix_run(int64_t target);
+  void mix_until(const std::function<bool()>& done, int64_t crossings, const std::string& what);
+  void mix_write(uint32_t addr, uint32_t data);
+  void mix_load(const LoadSpec& spec, bool abort);
+  void mix_play_off();
+  void mix_spy_off();
+  void test_play_spy();
+  void test_all_at_once();
+  void test_long_random();
+
+  bool mix_poll_on_ = false;
+  size_t mix_next_reg_ = 0;
+  uint64_t mix_next_access_ = 0;
+  uint64_t mix_reg_reads_ = 0;
+  uint64_t mix_reg_writes_ = 0;
+  uint64_t mix_lag_reads_ = 0;
+  std::deque<std::pair<uint64_t, etn::Counters>> mix_counters_;  // totals at the start of recent cycles
+  bool mix_record_ = false;
+  uint64_t mix_taken_ = 0;
+  std::map<uint64_t, std::array<uint8_t, 16>> mix_words_;  // model word of each crossing
+  std::map<uint64_t, uint64_t> mix_lines_;                 // playback line of each crossing
 };
 
 }  // namespace etna_tb

@@ -94,7 +94,10 @@ void Checker::step(uint64_t cycle, bool trig_valid, const Bytes& word, etn::RefM
 
   // against the model
   if (!compare_) {
-    while (model.has_expected()) model.pop_expected();
+    while (model.has_expected()) {
+      last_ = model.pop_expected();
+      popped_ = true;
+    }
     return;
   }
   bool expected_word = false;
@@ -108,6 +111,8 @@ void Checker::step(uint64_t cycle, bool trig_valid, const Bytes& word, etn::RefM
     }
     expected = next;
     expected_word = true;
+    last_ = next;
+    popped_ = true;
   }
   if (expected_word) {
     uint64_t release = lock_cycle_ + expected.seq * kPhases + kRelease;

@@ -34,6 +34,9 @@ class Checker {
   uint64_t max_latency() const { return max_latency_; }
   uint64_t misses() const { return misses_; }
 
+  // Model word popped for this cycle, compared or not
+  const etn::Expected* released(uint64_t cycle) const { return popped_ && last_.cycle == cycle ? &last_ : nullptr; }
+
   // Words seen for crossings 0 .. crossings-1 of the captured lock
   const std::vector<std::pair<bool, Bytes>>& observed() const { return observed_; }
 
@@ -56,6 +59,8 @@ class Checker {
   uint64_t min_latency_ = UINT64_MAX;
   uint64_t max_latency_ = 0;
   uint64_t misses_ = 0;
+  bool popped_ = false;
+  etn::Expected last_;
 };
 
 #endif  // CHECKER_H

@@ -156,8 +156,10 @@ void Bench::tick() {
   in.orbit_len = rw_[ETN_ORBIT_LEN];
   for (int c = 0; c < 4; ++c) in.prescale[static_cast<size_t>(c)] = rw_[ETN_PRESCALE(c)];
   in.prescale_write = prescale_write_;
+  play_cycle(manager, memory, in);
   model_.step(in);
   checker_.step(cycle_, trig_valid, word, model_);
+  spy_cycle(manager, memory, trig_valid, word);
   if (rst_n_ && trig_valid) rate_.release(cycle_, static_cast<uint32_t>(Checker::field(word, 76, 4)));
 
   // register writes take effect at the end of their acceptance cycle
@@ -216,6 +218,8 @@ void Bench::reset_mirror() {
   counter_base_ = {};
   aborted_ = false;
   rate_ = RateMirror{};
+  spy_reset_mirror();
+  play_reset_mirror();
 }
 
 void Bench::reset(int cycles, const std::function<void()>& before_release) {
@@ -282,6 +286,7 @@ void Bench::expect_read(AxilRead& read, uint64_t cycle) {
       }
       read.expected = value;
       read.mask = mask;
+      spy_expect_read(read, cycle, *info);
       break;
     }
     case Kind::Crc:
@@ -312,6 +317,11 @@ void Bench::expect_read(AxilRead& read, uint64_t cycle) {
     case Kind::IrqStatus:
       read.expected = 0;
       read.mask = 0xFFFFFFF0u;
+      spy_expect_read(read, cycle, *info);
+      break;
+    case Kind::SpyFrame:
+    case Kind::SpySkipped:
+      spy_expect_read(read, cycle, *info);
       break;
     case Kind::RateSeq:
       read.expected = rate_.seq;
@@ -326,6 +336,7 @@ void Bench::expect_read(AxilRead& read, uint64_t cycle) {
       read.expected = 0;
       break;
   }
+  play_expect_read(read, cycle);
 }
 
 void Bench::check_read(AxilRead& read, uint64_t cycle) {
@@ -711,7 +722,8 @@ void Bench::test_regs() {
   // read-only and unmapped writes
   for (const RegInfo& info : kRegs)
     if (info.kind == Kind::Const || info.kind == Kind::Status || info.kind == Kind::Crc || info.kind == Kind::Bx ||
-        info.kind == Kind::OrbitCount || info.kind == Kind::Zero) {
+        info.kind == Kind::OrbitCount || info.kind == Kind::Zero || info.kind == Kind::SpyFrame ||
+        info.kind == Kind::SpySkipped) {
       write(info.offset, 0xFFFFFFFFu);
       read(info.offset);
     }
@@ -1162,6 +1174,7 @@ int Bench::run() {
   };
   add_spy_tests(kTests);
   add_play_tests(kTests);
+  add_mix_tests(kTests);
   auto test = kTests.find(options_.test);
   std::string outcome;
   try {
@@ -1171,6 +1184,8 @@ int Bench::run() {
     check_ids();
     (this->*(test->second))();
     wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
+    spy_finish();
+    play_finish();
     if (!options_.scores.empty()) write_scores();
   } catch (const RunAbort& stop) {
     outcome = std::string(" (") + stop.what() + ")";

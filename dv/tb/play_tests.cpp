@@ -1,13 +1,616 @@
 // =============================================================================
-// play_tests.cpp : playback scenarios of the top-level testbench
+// play_tests.cpp : playback checks and scenarios of the top-level testbench
 // =============================================================================
 
 #include "bench.h"
 
 namespace etna_tb {
 
+namespace {
+
+constexpr uint32_t kPlayContigBase  = 0x50000050u;  // lines cross 4 KB at every build
+constexpr uint32_t kPlayStrideBase  = 0x60000FC3u;  // low bits ignored, line 0 crosses 4 KB
+constexpr uint32_t kPlayAlignedBase = 0x64000003u;  // low bits ignored, no line crosses 4 KB at stride 0x600
+constexpr uint32_t kPlayOtherBase   = 0x70000000u;
+constexpr uint32_t kPlayParkBase    = 0x68000000u;
+constexpr uint32_t kPlayResetBase   = 0x58000000u;
+constexpr uint32_t kPlayReadId      = 1;
+constexpr uint64_t kPlayRaise       = 2;    // cycle 0 to PLAY_START, PLAY_DONE, PLAY_ERR and ERR_PLAY
+constexpr uint64_t kPlayErrorRaise  = 10;   // error beat to PLAY_ERR, not bounded by the interface
+constexpr uint64_t kPlaySettle      = 3;    // PLAY_SRC and PLAY_BUSY around a change
+constexpr int      kPlayPollGap     = 150;
+constexpr uint64_t kPlayWaitLimit   = 40000;
+constexpr uint32_t kPlayIrqBits[3]  = {ETN_IRQ_PLAY_START, ETN_IRQ_PLAY_DONE, ETN_IRQ_PLAY_ERR};
+
+constexpr uint32_t line_bytes() { return 16u * (ETN_FEATURES / 8); }
+
+}  // namespace
+
+// =============================================================================
+// Mirrored interrupt bits
+// =============================================================================
+void Bench::PlayFlag::raise(uint64_t cycle, uint64_t within) {
+  if (!(value == 1 && cycle > unsure_through)) {
+    value = 1;
+    unsure_through = std::max(unsure_through, cycle + within);
+  }
+  raised = true;
+  last_raise = cycle;
+  raise_until = std::max(raise_until, cycle + within);
+}
+
+// A raise in the clearing cycle keeps the bit set. A raise that may land on
+// either side of the clear leaves the bit unknown until the next clear.
+void Bench::PlayFlag::clear(uint64_t cycle) {
+  if (raised && last_raise == cycle) return;
+  if (raise_until >= cycle) {
+    value = -1;
+    return;
+  }
+  value = 0;
+  unsure_through = std::max(unsure_through, cycle);
+}
+
+// =============================================================================
+// Per-cycle model and mirror
+// =============================================================================
+void Bench::play_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory, etn::CycleIn& in) {
+  play_src_start_ = play_->source();
+  play_busy_start_ = play_->busy();
+
+  etn::PlayIn step;
+  step.rst_n = rst_n_;
+  uint32_t ctrl = rw_[ETN_CTRL];
+  step.regs.enable = (ctrl & ETN_CTRL_PLAY_EN) != 0;
+  step.regs.park_mode = (ctrl & ETN_CTRL_PLAY_PARK) != 0;
+  step.regs.base = rw_[ETN_PLAY_BASE];
+  step.regs.stride = rw_[ETN_PLAY_STRIDE];
+  step.regs.lines = rw_[ETN_PLAY_LINES];
+  step.regs.frames = rw_[ETN_PLAY_FRAMES];
+  step.regs.park = rw_[ETN_PLAY_PARK];
+  step.pins.arvalid = manager.arvalid;
+  step.pins.arready = memory.arready;
+  step.pins.arid = manager.arid;
+  step.pins.araddr = manager.araddr;
+  step.pins.arlen = manager.arlen;
+  step.pins.arsize = manager.arsize;
+  step.pins.arburst = manager.arburst;
+  step.pins.rvalid = memory.rvalid;
+  step.pins.rready = manager.rready;
+  step.pins.rid = memory.rid;
+  step.pins.rresp = memory.rresp;
+  step.pins.rlast = memory.rlast;
+  step.crossing_start = rst_n_ && (model_.locked() ? model_.phase() == kPhases - 1 : in.orbit);
+  etn::PlayOut out = play_->step(step, cycle_);
+  if (!rst_n_) {
+    play_reads_.clear();
+    return;
+  }
+
+  // crossing from playback
+  if (out.take) {
+    in.play = true;
+    in.play_ready = out.ready;
+    in.play_features = out.features;
+    bool zero = std::all_of(out.features.begin(), out.features.end(), [](int16_t value) { return value == 0; });
+    if (out.ready && zero) ++play_zero_lines_;
+  }
+  if (options_.trace && (out.enabled || out.disabled || (out.take && (out.miss || out.frame_start))))
+    std::printf("trace %llu: playback%s%s%s%s line %llu frame %llu at %s\n", static_cast<unsigned long long>(cycle_),
+                out.enabled ? " enable" : "", out.disabled ? " disable" : "", out.take && out.miss ? " miss" : "",
+                out.take && out.frame_start ? " frame start" : "", static_cast<unsigned long long>(out.line),
+                static_cast<unsigned long long>(out.frame), hex(out.address).c_str());
+
+  if (options_.trace && manager.arvalid && memory.arready && manager.arid == kPlayReadId)
+    std::printf("trace %llu: playback AR %s, %u beats, %d reads outstanding, %d lines buffered\n",
+                static_cast<unsigned long long>(cycle_), hex(manager.araddr).c_str(), manager.arlen + 1,
+                play_->outstanding(), play_->buffered(cycle_));
+
+  // events, then W1C and counter clears of the same cycle
+  if (out.frame_start) play_start_flag_.raise(cycle_, kPlayRaise);
+  if (out.frame_done) {
+    play_done_flag_.raise(cycle_, kPlayRaise);
+    play_frame_ = static_cast<uint32_t>(out.frame);
+    play_frame_unsure_ = cycle_ + kPlayRaise;
+  }
+  if (out.miss) {
+    play_err_flag_.raise(cycle_, kPlayRaise);
+    play_missed_ = true;
+    play_miss_cycle_ = cycle_;
+  }
+  if (out.read_error) play_err_flag_.raise(cycle_, kPlayErrorRaise);
+  if (out.drained_read_error) {
+    play_err_flag_.unknown();
+    play_err_flag_.raise_until = std::max(play_err_flag_.raise_until, cycle_ + kPlayErrorRaise);
+  }
+  PlayFlag* flags[3] = {&play_start_flag_, &play_done_flag_, &play_err_flag_};
+  for (const AxilWrite& write : accepted_) {
+    if (write.addr == ETN_IRQ_STATUS) {
+      uint32_t cleared = write.data & lane_mask(write.strb);
+      for (size_t bit = 0; bit < 3; ++bit)
+        if (cleared & kPlayIrqBits[bit]) flags[bit]->clear(cycle_);
+    }
+    if (write.addr == ETN_ERR_PLAY)
+      play_count_unsure_ = play_missed_ && play_miss_cycle_ < cycle_ && play_miss_cycle_ + kPlayRaise >= cycle_;
+  }
+
+  // STATUS changes
+  if (play_->source() != play_src_start_) play_src_change_ = cycle_;
+  if (play_->busy() != play_busy_start_) play_busy_change_ = cycle_;
+
+  // loader and playback sharing the read channel
+  int play_reads = play_->outstanding();
+  if (play_reads > 0 && mem_.outstanding() > play_reads) ++play_shared_cycles_;
+  if (load_running_ && manager.arvalid && memory.arready && manager.arid == kPlayReadId) ++play_reads_in_load_;
+
+  play_fix_reads();
+}
+
+void Bench::play_reset_mirror() {
+  if (!play_)
+    play_.reset(new etn::PlayModel(
+        params_, [this](uint32_t addr) { return mem_.byte(addr); },
+        [this](uint64_t cycle, const std::string& text) { fail(cycle, text); }));
+  play_reads_.clear();
+  play_start_flag_ = PlayFlag{};
+  play_done_flag_ = PlayFlag{};
+  play_err_flag_ = PlayFlag{};
+  play_frame_ = 0;
+  play_frame_unsure_ = 0;
+  play_src_change_ = 0;
+  play_busy_change_ = 0;
+  play_missed_ = false;
+  play_miss_cycle_ = 0;
+  play_count_unsure_ = false;
+}
+
+// =============================================================================
+// Register reads
+// =============================================================================
+// The expectation is completed after the playback model has stepped the read
+// cycle, so events of that cycle widen the unsure windows.
+void Bench::play_expect_read(AxilRead& read, uint64_t cycle) {
+  (void)cycle;
+  if (read.addr == ETN_STATUS || read.addr == ETN_IRQ_STATUS || read.addr == ETN_ERR_PLAY ||
+      read.addr == ETN_PLAY_FRAME)
+    play_reads_.push_back(&read);
+}
+
+void Bench::play_fix_reads() {
+  uint64_t now = cycle_;
+  for (AxilRead* read : play_reads_) {
+    uint32_t mask_before = read->mask;
+    if (read->addr == ETN_STATUS) {
+      const struct {
+        uint32_t bit;
+        bool value;
+        uint64_t change;
+      } bits[2] = {{ETN_STATUS_PLAY_SRC, play_src_start_, play_src_change_},
+                   {ETN_STATUS_PLAY_BUSY, play_busy_start_, play_busy_change_}};
+      for (const auto& item : bits) {
+        read->expected &= ~item.bit;
+        if (item.change && now <= item.change + kPlaySettle)
+          read->mask &= ~item.bit;
+        else if (item.value)
+          read->expected |= item.bit;
+      }
+    } else if (read->addr == ETN_IRQ_STATUS) {
+      const PlayFlag* flags[3] = {&play_start_flag_, &play_done_flag_, &play_err_flag_};
+      for (size_t bit = 0; bit < 3; ++bit) {
+        read->expected &= ~kPlayIrqBits[bit];
+        if (!flags[bit]->known(now))
+          read->mask &= ~kPlayIrqBits[bit];
+        else if (flags[bit]->value)
+          read->expected |= kPlayIrqBits[bit];
+      }
+    } else if (read->addr == ETN_ERR_PLAY) {
+      if (play_count_unsure_ || (play_missed_ && play_miss_cycle_ + kPlayRaise >= now)) read->mask = 0;
+    } else if (read->addr == ETN_PLAY_FRAME) {
+      read->expected = play_frame_;
+      if (play_frame_unsure_ && now <= play_frame_unsure_) read->mask = 0;
+    }
+    if (read->mask == mask_before)
+      ++play_reads_exact_;
+    else
+      ++play_reads_unsure_;
+  }
+  play_reads_.clear();
+}
+
+// =============================================================================
+// Helpers
+// =============================================================================
+Bench::PlaySetup Bench::play_contig_setup(uint32_t base, uint32_t lines, uint32_t frames) const {
+  PlaySetup setup;
+  setup.base = base;
+  setup.stride = line_bytes();
+  setup.lines = lines;
+  setup.frames = frames;
+  setup.seed = options_.seed * 977 + base;
+  return setup;
+}
+
+Bench::PlaySetup Bench::play_strided_setup(uint32_t base, uint32_t stride, uint32_t lines, uint32_t frames) const {
+  PlaySetup setup = play_contig_setup(base, lines, frames);
+  setup.stride = stride;
+  return setup;
+}
+
+// Every store of the ring holds its own features. Bytes between lines, such
+// as the word beat of a spy line, are random and never read.
+void Bench::play_store(const PlaySetup& setup) {
+  uint32_t base = setup.base & ~0xFu;
+  uint32_t stride = setup.stride & ~0xFu;
+  std::mt19937_64 rng(setup.seed);
+  uint32_t pitch = std::max(stride, line_bytes());
+  std::vector<uint8_t> bytes(pitch);
+  uint32_t every = static_cast<uint32_t>(setup.zero_every);
+  for (uint32_t store = 0; store < setup.frames; ++store)
+    for (uint32_t line = 0; line < setup.lines; ++line) {
+      for (uint8_t& byte : bytes) byte = static_cast<uint8_t>(rng());
+      if (every && line % every == every - 1) std::fill(bytes.begin(), bytes.begin() + line_bytes(), 0);
+      mem_.write_bytes(base + (store * setup.lines + line) * stride, bytes.data(), pitch);
+    }
+}
+
+void Bench::play_enable(const PlaySetup& setup) {
+  write(ETN_PLAY_BASE, setup.base);
+  write(ETN_PLAY_STRIDE, setup.stride);
+  write(ETN_PLAY_LINES, setup.lines);
+  write(ETN_PLAY_FRAMES, setup.frames);
+  write(ETN_PLAY_PARK, setup.park);
+  uint32_t ctrl = rw_[ETN_CTRL] & kCtrlRw & ~ETN_CTRL_PLAY_PARK;
+  if (setup.park_mode) ctrl |= ETN_CTRL_PLAY_PARK;
+  write(ETN_CTRL, ctrl | ETN_CTRL_PLAY_EN);
+}
+
+void Bench::play_disable() { write(ETN_CTRL, rw_[ETN_CTRL] & kCtrlRw & ~ETN_CTRL_PLAY_EN); }
+
+// Runs with the playback registers polled at random gaps
+void Bench::play_run(int64_t target) {
+  static const uint32_t polled[] = {ETN_STATUS, ETN_IRQ_STATUS, ETN_ERR_PLAY, ETN_PLAY_FRAME};
+  size_t next = 0;
+  while (crossing() < target) {
+    int gap = static_cast<int>(rng_() % kPlayPollGap);
+    for (int i = 0; i < gap && crossing() < target; ++i) tick();
+    if (crossing() < target) read(polled[next++ % 4]);
+  }
+}
+
+void Bench::play_until(const std::function<bool()>& done, int64_t crossings, const std::string& what) {
+  static const uint32_t polled[] = {ETN_STATUS, ETN_IRQ_STATUS, ETN_ERR_PLAY, ETN_PLAY_FRAME};
+  int64_t limit = crossing() + crossings;
+  size_t next = 0;
+  uint64_t poll = cycle_ + rng_() % kPlayPollGap;
+  while (!done()) {
+    if (crossing() >= limit) {
+      fail("watchdog: " + what + " not reached in " + std::to_string(crossings) + " crossings");
+      throw RunAbort("watchdog");
+    }
+    if (cycle_ >= poll && axil_.reads_idle()) {
+      axil_.read(polled[next++ % 4]);
+      poll = cycle_ + rng_() % kPlayPollGap;
+    }
+    tick();
+  }
+}
+
+void Bench::play_require(bool ok, const std::string& text) {
+  if (!ok) fail("playback: " + text);
+}
+
+void Bench::play_note(const std::string& name) {
+  const etn::PlayStats& stats = play_->stats();
+  std::printf("note: %s: %llu enables, %llu reads (%llu of several lines, %llu split at 4 KB), %llu lines buffered "
+              "(%llu error lines), %llu taken, %llu playmiss, %llu frames started, %llu done, %llu parked, %llu on "
+              "the ring, %llu beats dropped, %llu lines left unread, at most %d reads and %d lines reserved\n",
+              name.c_str(), static_cast<unsigned long long>(stats.enables),
+              static_cast<unsigned long long>(stats.reads), static_cast<unsigned long long>(stats.multi_line_reads),
+              static_cast<unsigned long long>(stats.split_reads),
+              static_cast<unsigned long long>(stats.lines_buffered),
+              static_cast<unsigned long long>(stats.error_lines), static_cast<unsigned long long>(stats.takes),
+              static_cast<unsigned long long>(stats.misses), static_cast<unsigned long long>(stats.frames_started),
+              static_cast<unsigned long long>(stats.frames_done), static_cast<unsigned long long>(stats.parked_frames),
+              static_cast<unsigned long long>(stats.ring_frames),
+              static_cast<unsigned long long>(stats.dropped_beats),
+              static_cast<unsigned long long>(stats.skipped_lines), stats.max_outstanding, stats.max_reserved);
+}
+
+void Bench::play_finish() {
+  if (play_->stats().enables) {
+    play_note("playback " + options_.test);
+    std::printf("note: playback registers: %llu reads of STATUS, IRQ_STATUS, ERR_PLAY and PLAY_FRAME compared in "
+                "full, %llu with a playback field left out near its change\n",
+                static_cast<unsigned long long>(play_reads_exact_),
+                static_cast<unsigned long long>(play_reads_unsure_));
+  }
+  for (const auto& rule : play_->rule_faults())
+    if (rule.second > 1)
+      std::printf("note: playback: %llu faults of kind '%s' in all\n", static_cast<unsigned long long>(rule.second),
+                  rule.first.c_str());
+}
+
+// =============================================================================
+// Scenarios
+// =============================================================================
 void Bench::add_play_tests(std::map<std::string, void (Bench::*)()>& tests) {
-  (void)tests;
+  tests["play_contig"] = &Bench::test_play_contig;
+  tests["play_strided"] = &Bench::test_play_strided;
+  tests["play_slow"] = &Bench::test_play_strided;
+  tests["play_toggle"] = &Bench::test_play_toggle;
+  tests["play_rerr"] = &Bench::test_play_rerr;
+  tests["play_park"] = &Bench::test_play_park;
+  tests["play_invalid"] = &Bench::test_play_invalid;
+  tests["play_load"] = &Bench::test_play_load;
+  tests["play_reset"] = &Bench::test_play_reset;
+}
+
+// Contiguous lines, buffered before the lock so the lock crossing plays line 0
+void Bench::test_play_contig() {
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  PlaySetup setup = play_contig_setup(kPlayContigBase, 45, 3);
+  play_store(setup);
+  load(good_load());
+  set_run(true);
+  play_enable(setup);
+  wait_until([&] { return play_->buffered(cycle_) >= etn::kPlaySwitchLines; }, kPlayWaitLimit, "lines buffered");
+  idle(300);
+  start_stream();
+  run_to(1);
+  play_require(play_->source() && play_->taken() == 1, "the lock crossing did not take line 0");
+
+  // held registers apply at the next enable only
+  play_run(total / 2);
+  write(ETN_PLAY_BASE, setup.base + 0x01000000u);
+  write(ETN_PLAY_STRIDE, 0x1000);
+  write(ETN_PLAY_LINES, 7);
+  write(ETN_PLAY_FRAMES, 0);
+  play_run(total);
+
+  const etn::PlayStats& stats = play_->stats();
+  play_require(stats.misses == 0, std::to_string(stats.misses) + " playmiss crossings with contiguous lines");
+  play_require(stats.takes >= 3ull * setup.lines * setup.frames, "fewer than three rings played");
+  play_require(stats.split_reads > 0, "no line crossed 4 KB, the case was not exercised");
+  finish();
+}
+
+// Strided lines enabled while the stream runs, then a disable. play_strided
+// runs at the covered latency with lines that never cross 4 KB, because a
+// line read in two bursts takes two of the 16 reads. play_slow runs above
+// that latency with lines that do.
+void Bench::test_play_strided() {
+  bool slow = options_.test == "play_slow";
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  PlaySetup setup = slow ? play_strided_setup(kPlayStrideBase, line_bytes() + 0x4B7u, 60, 5)
+                         : play_strided_setup(kPlayAlignedBase, 0x607u, 60, 5);
+  play_store(setup);
+  load(good_load());
+  set_run(true);
+  start_stream();
+  run_to(30);
+  play_enable(setup);
+  play_until([&] { return play_->source(); }, 400, "source switch");
+  play_run(total - 60);
+
+  const etn::PlayStats& stats = play_->stats();
+  if (slow) {
+    play_require(stats.misses > 0, "no playmiss above the covered latency");
+  } else {
+    play_require(stats.misses == 0, std::to_string(stats.misses) + " playmiss crossings at the covered latency");
+  }
+  if (slow) play_require(stats.split_reads > 0, "no line crossed 4 KB, the case was not exercised");
+
+  // no hang: the reads drain and the stream takes over
+  play_disable();
+  wait_until([&] { return !play_->busy(); }, kPlayWaitLimit, "playback drain");
+  idle(20);
+  uint32_t missed = read(ETN_ERR_PLAY);
+  play_require(missed == std::min<uint64_t>(stats.misses, kCounterMax),
+               "ERR_PLAY " + std::to_string(missed) + ", " + std::to_string(stats.misses) + " playmiss crossings");
+  uint32_t pending = read(ETN_IRQ_STATUS);
+  play_require(((pending & ETN_IRQ_PLAY_ERR) != 0) == (stats.misses > 0), "IRQ_STATUS.PLAY_ERR " +
+                                                                           std::to_string((pending >> 9) & 1) +
+                                                                           " after " + std::to_string(stats.misses) +
+                                                                           " playmiss crossings");
+  read(ETN_STATUS);
+  run_to(total);
+  finish();
+}
+
+// Enable rules, a disable with reads in flight and an enable of another
+// store while they drain
+void Bench::test_play_toggle() {
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  PlaySetup first = play_contig_setup(kPlayContigBase, 30, 2);
+  PlaySetup second = play_strided_setup(kPlayOtherBase, line_bytes() + 0x100u, 25, 3);
+  second.seed += 1;
+  play_store(first);
+  play_store(second);
+  load(good_load());
+  set_run(true);
+  start_stream();
+  run_to(20);
+
+  // PLAY_EN with PLAY_FRAMES out of range takes no enable
+  PlaySetup waiting = first;
+  waiting.frames = 0;
+  play_enable(waiting);
+  idle(300);
+  read(ETN_STATUS);
+  write(ETN_PLAY_FRAMES, 33);
+  idle(300);
+  read(ETN_STATUS);
+  play_require(play_->stats().enables == 0, "an enable was taken with PLAY_FRAMES 0 or 33");
+  write(ETN_PLAY_FRAMES, first.frames);
+  play_until([&] { return play_->source() && play_->taken() >= 100; }, 1000, "100 lines played");
+
+  wait_until([&] { return play_->outstanding() >= 4; }, kPlayWaitLimit, "reads in flight");
+  play_disable();
+  play_require(play_->stats().outstanding_at_disable > 0,
+               "no read outstanding at the disable, the case was not exercised");
+  play_enable(second);
+  play_require(play_->busy() && !play_->enabled(),
+               "the reads had drained before the new enable was written, the case was not exercised");
+  play_until([&] { return play_->enabled(); }, 200, "enable after the drain");
+  play_until([&] { return play_->source() && play_->taken() >= 150; }, 1000, "150 lines of the second store");
+  play_require(play_->stats().dropped_beats > 0, "no beat was drained");
+
+  // stream in between, then the first store again
+  play_disable();
+  play_run(crossing() + 40);
+  play_enable(first);
+  play_run(total);
+  play_require(play_->stats().enables == 3, std::to_string(play_->stats().enables) + " enables, expected 3");
+  play_require(play_->stats().misses == 0, std::to_string(play_->stats().misses) + " playmiss crossings");
+  finish();
+}
+
+// Error responses: every beat of one read, then one beat of another
+void Bench::test_play_rerr() {
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  PlaySetup setup = play_contig_setup(kPlayContigBase, 40, 2);
+  play_store(setup);
+  load(good_load());
+  set_run(true);
+  start_stream();
+  play_enable(setup);
+  play_until([&] { return play_->source() && play_->taken() >= 50; }, 1000, "50 lines played");
+
+  const struct {
+    uint32_t resp;
+    int beat;
+  } errors[2] = {{kRespSlverr, AxiMem::kEveryBeat}, {kRespDecerr, 1}};
+  for (const auto& error : errors) {
+    write(ETN_IRQ_STATUS, ETN_IRQ_PLAY_ERR);
+    uint64_t misses = play_->stats().misses;
+    mem_.inject_read(kPlayReadId, 3, error.resp, error.beat);
+    wait_until([&] { return mem_.read_inject_sent(); }, kPlayWaitLimit, "injected error beat");
+    idle(kPlayErrorRaise + 2);
+    play_require(play_->stats().misses == misses, "a line was missed before the error line was due");
+    uint32_t pending = read(ETN_IRQ_STATUS);
+    play_require((pending & ETN_IRQ_PLAY_ERR) != 0, "IRQ_STATUS.PLAY_ERR clear after a read error response");
+    play_until([&] { return play_->stats().misses > misses; }, 200, "error line taken");
+    play_run(crossing() + 60);
+  }
+  play_run(total);
+
+  const etn::PlayStats& stats = play_->stats();
+  play_require(stats.error_lines >= 2, std::to_string(stats.error_lines) + " error lines");
+  play_require(stats.misses == stats.error_lines, std::to_string(stats.misses) + " playmiss crossings for " +
+                                                      std::to_string(stats.error_lines) + " error lines");
+  read(ETN_ERR_PLAY);
+  finish();
+}
+
+// Park mode over two ring wraps, then the ring, then another park store
+void Bench::test_play_park() {
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  PlaySetup setup = play_strided_setup(kPlayParkBase, line_bytes() + 0x40u, 12, 3);
+  setup.park = 1;
+  setup.park_mode = true;
+  play_store(setup);
+  load(good_load());
+  set_run(true);
+  start_stream();
+  play_enable(setup);
+  play_until([&] { return play_->stats().frames_started >= 7; }, 1000, "seven parked frames");
+  write(ETN_CTRL, rw_[ETN_CTRL] & kCtrlRw & ~ETN_CTRL_PLAY_PARK);
+  play_until([&] { return play_->stats().frames_started >= 12; }, 1000, "frames on the ring");
+  write(ETN_PLAY_PARK, 2);
+  write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_PLAY_PARK);
+  play_until([&] { return play_->stats().frames_started >= 17; }, 1000, "frames in store 2");
+  play_run(total);
+
+  const etn::PlayStats& stats = play_->stats();
+  play_require(stats.parked_frames >= 6, std::to_string(stats.parked_frames) + " parked frames");
+  play_require(stats.ring_frames >= 3, std::to_string(stats.ring_frames) + " frames on the ring");
+  play_require(stats.misses == 0, std::to_string(stats.misses) + " playmiss crossings");
+  finish();
+}
+
+// A full-mode spy frame with invalid crossings stored as zero features
+void Bench::test_play_invalid() {
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  PlaySetup setup = play_strided_setup(kPlayOtherBase, line_bytes() + 16u, 20, 2);
+  setup.zero_every = 3;
+  play_store(setup);
+  load(good_load());
+  set_run(true);
+  start_stream();
+  play_enable(setup);
+  play_run(total);
+  play_require(play_zero_lines_ >= 10, std::to_string(play_zero_lines_) + " zero lines played as valid events");
+  play_require(play_->stats().misses == 0, std::to_string(play_->stats().misses) + " playmiss crossings");
+  finish();
+}
+
+// A model load while playback runs shares the outstanding reads
+void Bench::test_play_load() {
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  PlaySetup setup = play_contig_setup(kPlayContigBase, 40, 3);
+  play_store(setup);
+  load(good_load());
+  set_run(true);
+  start_stream();
+  play_enable(setup);
+  play_until([&] { return play_->source() && play_->taken() >= 40; }, 1000, "40 lines played");
+  uint64_t misses = play_->stats().misses;
+  load(second_load("load during playback"));
+  std::printf("note: play_load: %llu playback reads during the load, %llu cycles with both sources outstanding, "
+              "%llu playmiss crossings up to the commit\n",
+              static_cast<unsigned long long>(play_reads_in_load_),
+              static_cast<unsigned long long>(play_shared_cycles_),
+              static_cast<unsigned long long>(play_->stats().misses - misses));
+  play_require(play_reads_in_load_ > 0, "no playback read was issued during the load");
+  play_require(play_shared_cycles_ > 0, "loader and playback never had reads outstanding together");
+
+  // The loader takes about half of the read beats, so playback falls behind
+  // during the load and catches up at the spare read bandwidth afterwards.
+  misses = play_->stats().misses;
+  play_run(total);
+  std::printf("note: play_load: %llu playmiss crossings after the commit\n",
+              static_cast<unsigned long long>(play_->stats().misses - misses));
+  finish();
+}
+
+// Reset with playback reads outstanding, a register access in the first
+// cycle after it, then playback again
+void Bench::test_play_reset() {
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  PlaySetup setup = play_contig_setup(kPlayResetBase, 36, 2);
+  play_store(setup);
+  load(good_load());
+  set_run(true);
+  start_stream();
+  play_enable(setup);
+  play_until([&] { return play_->source() && play_->taken() >= 60; }, 1000, "60 lines played");
+  wait_until([&] { return play_->outstanding() >= 2; }, kPlayWaitLimit, "reads outstanding");
+
+  ReadHandle first_read;
+  WriteHandle first_write;
+  reset(6, [&] {
+    first_read = axil_.read(ETN_PLAY_FRAME);
+    first_write = axil_.write(ETN_PLAY_LINES, 5, 0xF, 0, 0);
+  });
+  tick();
+  if (!first_read->ar_done || first_read->ar_cycle != cycle_ - 1)
+    std::printf("note: the read presented in the first cycle after reset was not accepted in that cycle\n");
+  if (!first_write->accepted || first_write->accept_cycle != cycle_ - 1)
+    std::printf("note: the write presented in the first cycle after reset was not accepted in that cycle\n");
+  wait_until([&] { return first_read->done && first_write->done; }, kAccessLimit, "access after reset");
+  read(ETN_PLAY_LINES);
+  check_all_registers();
+
+  PlaySetup again = play_contig_setup(kPlayResetBase + 0x00100000u, 36, 2);
+  play_store(again);
+  load(good_load());
+  set_run(true);
+  play_enable(again);
+  start_stream();
+  play_run(total - total / 3);
+  play_require(play_->stats().enables == 2, std::to_string(play_->stats().enables) + " enables, expected 2");
+  play_require(play_->stats().misses == 0, std::to_string(play_->stats().misses) + " playmiss crossings");
+  finish();
 }
 
 }  // namespace etna_tb

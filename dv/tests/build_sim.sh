@@ -6,7 +6,8 @@
 # Usage: dv/tests/build_sim.sh [BUILD] [CONFIGURATION]
 # The binary is BUILD/sim_CONFIGURATION/etna_sim (BUILD defaults to build,
 # CONFIGURATION to F64_E16_D6_C4). The default configuration is also copied
-# to BUILD/etna_sim. The two arguments may come in either order.
+# to BUILD/etna_sim. The two arguments may come in either order. SIM_JOBS (4)
+# sets the Verilator and C++ jobs and SIM_OPT (-O2) the C++ optimisation.
 
 set -euo pipefail
 
@@ -39,16 +40,17 @@ mkdir -p "$out"
 } | awk 'NF && !seen[$0]++' > "$out/sources.f"
 sources=(-f "$out/sources.f")
 
-verilator --cc --exe --build -j 4 \
+opt=${SIM_OPT:--O2}
+verilator --cc --exe --build -j "${SIM_JOBS:-4}" \
   --assert --x-initial unique --x-assign unique -O2 -Wno-fatal \
   --top-module etn_top \
   -GFEATURES="$features" -GENGINES="$engines" -GDEPTH="$depth" -GCLASSES="$classes" \
-  -CFLAGS "-O2 -std=c++17 -Wall -DETN_FEATURES=$features -DETN_ENGINES=$engines -DETN_DEPTH=$depth -DETN_CLASSES=$classes -I$root/include -I$root/dv/model -I$root/dv/tb" \
-  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
+  -CFLAGS "$opt -std=c++17 -Wall -DETN_FEATURES=$features -DETN_ENGINES=$engines -DETN_DEPTH=$depth -DETN_CLASSES=$classes -I$root/include -I$root/dv/model -I$root/dv/tb" \
+  -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$opt OPT_GLOBAL=$opt" \
   --Mdir "$out" -o etna_sim \
   "${sources[@]}" \
-  dv/tb/etna_sim.cpp dv/tb/spy_tests.cpp dv/tb/play_tests.cpp dv/tb/axi_mem.cpp dv/tb/axil_master.cpp dv/tb/stream_driver.cpp \
-  dv/tb/checker.cpp dv/tb/model_image.cpp dv/model/etn_ref_model.cpp
+  dv/tb/etna_sim.cpp dv/tb/spy_tests.cpp dv/tb/play_tests.cpp dv/tb/mix_tests.cpp dv/tb/axi_mem.cpp dv/tb/axil_master.cpp dv/tb/stream_driver.cpp \
+  dv/tb/checker.cpp dv/tb/model_image.cpp dv/model/etn_ref_model.cpp dv/model/etn_play_model.cpp dv/model/etn_spy_model.cpp
 
 if [[ $config == F64_E16_D6_C4 ]]; then
   cp "$out/etna_sim" "$build/etna_sim"

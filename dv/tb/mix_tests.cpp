@@ -1,0 +1,490 @@
+// =============================================================================
+// mix_tests.cpp : spy, playback, loads and registers run together
+// =============================================================================
+
+#include "bench.h"
+
+namespace etna_tb {
+
+namespace {
+
+constexpr uint32_t kMixPlayBase    = 0x4C000040u;  // contiguous lines, some cross 4 KB
+constexpr uint32_t kMixStrideBase  = 0x4D000FC0u;  // strided lines, line 0 crosses 4 KB
+constexpr uint32_t kMixSpyBase     = 0x48000F50u;
+constexpr uint32_t kMixSpyStat     = 0x4F000000u;
+constexpr uint32_t kMixTripBase    = 0x49000F50u;
+constexpr uint32_t kMixTripStat    = 0x4F100000u;
+constexpr int      kMixLatency     = 160;  // 400 ns
+constexpr int      kMixWritePress  = 20;
+constexpr uint32_t kMixOrbit       = 300;
+constexpr uint64_t kMixGap         = 48;
+constexpr uint64_t kMixWaitLimit   = 40000;
+constexpr uint32_t kMixIrqClear    = 0x3FCu;  // every bit but LOAD_DONE and LOAD_ERR
+constexpr int      kMixPlayBit     = 111;
+constexpr int      kMixStatusBit   = 108;
+constexpr int      kMixModelBit    = 113;
+constexpr int      kMixScoreBits   = 76;  // SCORE0 to SCORE3 and CLASS
+constexpr uint64_t kMixCountLag    = 2;   // error decision to its counter
+
+constexpr int beats() { return ETN_FEATURES / 8; }
+constexpr uint32_t line_pitch() { return 16u * (ETN_FEATURES / 8 + 1); }
+
+bool same_scores(const std::array<uint8_t, 16>& a, const std::array<uint8_t, 16>& b) {
+  return Checker::field(a, 0, 64) == Checker::field(b, 0, 64) &&
+         Checker::field(a, 64, kMixScoreBits - 64) == Checker::field(b, 64, kMixScoreBits - 64);
+}
+
+}  // namespace
+
+void Bench::add_mix_tests(std::map<std::string, void (Bench::*)()>& tests) {
+  tests["play_spy"] = &Bench::test_play_spy;
+  tests["all_at_once"] = &Bench::test_all_at_once;
+  tests["long_random"] = &Bench::test_long_random;
+}
+
+// =============================================================================
+// Helpers
+// =============================================================================
+void Bench::mix_begin() {
+  axil_.on_read_accept([this](AxilRead& read, uint64_t cycle) {
+    expect_read(read, cycle);
+    mix_lag(read, cycle);
+  });
+  mix_poll_on_ = true;
+}
+
+// An input or orbit error reaches its counter up to two cycles after the
+// model counts it, so a counter read may return any total of that span.
+// Reads outside mix_tick have no totals of those cycles and stay exact.
+void Bench::mix_lag(AxilRead& read, uint64_t cycle) {
+  const RegInfo* info = find_reg(read.addr);
+  if (!info || info->kind != Kind::Counter || !read.mask) return;
+  auto early = std::find_if(mix_counters_.begin(), mix_counters_.end(),
+                            [&](const std::pair<uint64_t, etn::Counters>& entry) {
+                              return entry.first + kMixCountLag == cycle;
+                            });
+  if (early == mix_counters_.end()) return;
+  size_t index = static_cast<size_t>(info->index);
+  uint32_t low = std::min(counter_total(early->second, info->index) - counter_base_[index], kCounterMax);
+  uint32_t differ = low ^ read.expected;
+  if (!differ) return;
+  for (int shift = 1; shift < 32; shift <<= 1) differ |= differ >> shift;
+  read.mask &= ~differ;
+  ++mix_lag_reads_;
+}
+
+// Reads of every register in turn, W1C of the interrupt bits that no load
+// check depends on, and new rate windows, at random gaps
+void Bench::mix_poll() {
+  if (!mix_poll_on_ || cycle_ < mix_next_access_ || !axil_.idle()) return;
+  mix_next_access_ = cycle_ + rng_() % kMixGap;
+  uint64_t pick = rng_() % 16;
+  if (pick < 12) {
+    const size_t count = sizeof kRegs / sizeof kRegs[0];
+    axil_.read(kRegs[mix_next_reg_++ % count].offset);
+    ++mix_reg_reads_;
+  } else if (pick < 15) {
+    axil_.write(ETN_IRQ_STATUS, static_cast<uint32_t>(rng_()) & kMixIrqClear);
+    ++mix_reg_writes_;
+  } else {
+    axil_.write(ETN_RATE_WINDOW, 20 + static_cast<uint32_t>(rng_() % 400));
+    ++mix_reg_writes_;
+  }
+}
+
+void Bench::mix_tick() {
+  mix_poll();
+  mix_counters_.push_back({cycle_, model_.counters()});
+  if (mix_counters_.size() > kMixCountLag + 1) mix_counters_.pop_front();
+  tick();
+  if (!mix_record_) return;
+  if (const etn::Expected* released = checker_.released(cycle_ - 1)) mix_words_[released->seq] = released->word.bytes;
+  if (play_->taken() != mix_taken_) {
+    mix_taken_ = play_->taken();
+    if (mix_taken_ && play_->source()) mix_lines_[static_cast<uint64_t>(stream_.crossing(cycle_ - 1))] = mix_taken_ - 1;
+  }
+}
+
+void Bench::mix_run(int64_t target) {
+  while (crossing() < target) mix_tick();
+}
+
+void Bench::mix_until(const std::function<bool()>& done, int64_t crossings, const std::string& what) {
+  int64_t limit = crossing() + crossings;
+  while (!done()) {
+    if (crossing() >= limit) {
+      fail("watchdog: " + what + " not reached in " + std::to_string(crossings) + " crossings");
+      throw RunAbort("watchdog");
+    }
+    mix_tick();
+  }
+}
+
+// A write that ticks through mix_tick, so no word or take goes unrecorded
+void Bench::mix_write(uint32_t addr, uint32_t data) {
+  mix_until([&] { return axil_.idle(); }, 20, "register access");
+  WriteHandle handle = axil_.write(addr, data);
+  mix_until([&] { return handle->done; }, 20, "register write " + hex(addr));
+}
+
+// Register traffic goes on while the load runs. An abort follows the first
+// beats of the image.
+void Bench::mix_load(const LoadSpec& spec, bool abort) {
+  LoadSpec run = spec;
+  if (abort) run.forced_cause = ETN_CAUSE_ABORT;
+  begin_load(run);
+  if (abort) {
+    uint64_t start = cycle_;
+    while (mem_.loader_beats() < 64) {
+      if (cycle_ - start > kLoadLimit) {
+        fail("watchdog: " + run.label + ": no image beats read");
+        throw RunAbort("watchdog");
+      }
+      mix_tick();
+    }
+    mix_until([&] { return axil_.idle(); }, 20, "register access");
+    write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_ABORT);
+  }  else {
+    mix_until([&] { return !load_running_; }, static_cast<int64_t>(kLoadLimit / kPhases), run.label);
+  }
+  mix_until([&] { return axil_.idle(); }, 20, "register access");
+  finish_load();
+}
+
+void Bench::mix_play_off() {
+  mix_write(ETN_CTRL, rw_[ETN_CTRL] & kCtrlRw & ~ETN_CTRL_PLAY_EN);
+  mix_until([&] { return !play_->busy(); }, kMixWaitLimit / kPhases, "playback drain");
+}
+
+void Bench::mix_spy_off() {
+  mix_write(ETN_CTRL, rw_[ETN_CTRL] & kCtrlRw & ~ETN_CTRL_SPY_EN);
+  mix_until([&] { return spy_.idle(); }, kMixWaitLimit / kPhases, "spy drain");
+  mix_run(crossing() + 2);
+  read(ETN_SPY_FRAME);
+  read(ETN_STATUS);
+}
+
+// =============================================================================
+// Playback and spy together, then a captured frame played back
+// =============================================================================
+void Bench::test_play_spy() {
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  const std::vector<etn::SpyFrameInfo>& history = spy_.history();
+
+  // armed before the lock, so the lock crossing is line 0 and opens frame 0
+  PlaySetup setup = play_contig_setup(kMixPlayBase, 40, 3);
+  play_store(setup);
+  etn::SpyRegs regs;
+  regs.enable = true;
+  regs.base = kMixSpyBase;
+  regs.stride = line_pitch();
+  regs.lines = 16;
+  regs.frames = 4;
+  regs.stat_base = kMixSpyStat;
+  load(good_load());
+  set_run(true);
+  spy_program(regs);
+  spy_control(regs);
+  play_enable(setup);
+  wait_until([&] { return play_->buffered(cycle_) >= etn::kPlaySwitchLines; }, kMixWaitLimit, "lines buffered");
+  mix_record_ = true;
+  mix_begin();
+  start_stream();
+  checker_.capture(UINT64_MAX / 2);
+  mix_run(total / 3);
+  mix_spy_off();
+
+  size_t played = history.size();
+  uint64_t lines_played = 0;
+  for (const etn::SpyFrameInfo& frame : history) {
+    if (!frame.scores) fail("play_spy: frame " + std::to_string(frame.number) + " not in scores mode");
+    for (uint64_t seq = frame.first_seq; seq < frame.first_seq + frame.lines; ++seq) {
+      auto word = mix_words_.find(seq);
+      if (word == mix_words_.end() || !Checker::field(word->second, kMixPlayBit, 1) || !mix_lines_.count(seq))
+        fail("play_spy: frame " + std::to_string(frame.number) + " holds crossing " + std::to_string(seq) +
+             ", which did not come from playback");
+      ++lines_played;
+    }
+  }
+  if (played < 3) fail("play_spy: " + std::to_string(played) + " spy frames during playback, expected at least 3");
+  if (history.empty() || history.front().first_seq != 0) fail("play_spy: frame 0 did not open at the lock crossing");
+  mix_play_off();
+
+  // full-mode frame from the stream
+  regs.base = kMixTripBase;
+  regs.stat_base = kMixTripStat;
+  regs.lines = 30;
+  mix_write(ETN_SPY_BASE, regs.base);
+  mix_write(ETN_SPY_LINES, regs.lines);
+  mix_write(ETN_SPY_STAT_BASE, regs.stat_base);
+  mix_write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_SPY_EN);
+  mix_until([&] { return history.size() > played; }, kMixWaitLimit / kPhases, "captured frame");
+  mix_spy_off();
+  etn::SpyFrameInfo captured = history[played];
+  if (captured.scores || captured.truncated || captured.lines != regs.lines)
+    fail("play_spy: captured frame " + std::to_string(captured.number) + " has " + std::to_string(captured.lines) +
+         " lines, scores " + std::to_string(captured.scores) + ", truncated " + std::to_string(captured.truncated));
+
+  // played back from its store at the line pitch
+  PlaySetup trip = play_strided_setup(kMixTripBase + captured.store * regs.lines * regs.stride, regs.stride,
+                                      captured.lines, 1);
+  uint64_t misses = play_->stats().misses;
+  mix_lines_.clear();
+  mix_write(ETN_PLAY_BASE, trip.base);
+  mix_write(ETN_PLAY_STRIDE, trip.stride);
+  mix_write(ETN_PLAY_LINES, trip.lines);
+  mix_write(ETN_PLAY_FRAMES, trip.frames);
+  mix_write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_PLAY_EN);
+  mix_until([&] { return play_->taken() >= 3ull * captured.lines; }, kMixWaitLimit / kPhases, "three replays");
+  uint64_t trip_misses = play_->stats().misses - misses;
+  mix_play_off();
+  mix_run(std::max<int64_t>(crossing() + 20, total));
+  finish();
+
+  // every replayed word against the model word of its captured crossing
+  const auto& observed = checker_.observed();
+  uint64_t compared = 0;
+  uint64_t invalid = 0;
+  for (const auto& entry : mix_lines_) {
+    uint64_t seq = entry.first;
+    uint64_t line = entry.second % captured.lines;
+    if (seq >= observed.size() || !observed[seq].first) continue;
+    auto source = mix_words_.find(captured.first_seq + line);
+    if (source == mix_words_.end()) {
+      fail("play_spy: no model word of captured crossing " + std::to_string(captured.first_seq + line));
+      continue;
+    }
+    const auto& replayed = observed[seq].second;
+    const auto& original = source->second;
+    uint64_t status = Checker::field(original, kMixStatusBit, 3);
+    if (status) ++invalid;
+    if (!Checker::field(original, kMixModelBit, 1) || !Checker::field(replayed, kMixModelBit, 1))
+      fail("play_spy: MODEL clear in crossing " + std::to_string(seq) + " or its capture");
+    if (!Checker::field(replayed, kMixPlayBit, 1) || Checker::field(replayed, kMixStatusBit, 3))
+      fail("play_spy: replayed crossing " + std::to_string(seq) + " has PLAY " +
+           std::to_string(Checker::field(replayed, kMixPlayBit, 1)) + " and status " +
+           std::to_string(Checker::field(replayed, kMixStatusBit, 3)) + ", expected 1 and valid");
+    if (!same_scores(replayed, original))
+      fail("play_spy: replayed crossing " + std::to_string(seq) + " (line " + std::to_string(line) +
+           ") scores or class bits differ from captured crossing " + std::to_string(captured.first_seq + line) +
+           " with status " + std::to_string(status));
+    ++compared;
+  }
+  std::printf("note: play_spy: %zu scores-mode frames during playback (%llu lines), frame %u captured in store %u "
+              "from crossing %llu, %llu replayed words compared, %llu of them captured as invalid, %llu playmiss\n",
+              played, static_cast<unsigned long long>(lines_played), captured.number, captured.store,
+              static_cast<unsigned long long>(captured.first_seq), static_cast<unsigned long long>(compared),
+              static_cast<unsigned long long>(invalid), static_cast<unsigned long long>(trip_misses));
+  if (trip_misses) fail("play_spy: " + std::to_string(trip_misses) + " playmiss crossings in the round trip");
+  if (compared < 2ull * captured.lines) fail("play_spy: fewer than two replays of the captured frame compared");
+  if (invalid == 0) fail("play_spy: no captured crossing was invalid, the case was not exercised");
+}
+
+// =============================================================================
+// Everything at once at 400 ns
+// =============================================================================
+void Bench::test_all_at_once() {
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  const etn::SpyStats& spy_stats = spy_.stats();
+  const etn::PlayStats& play_stats = play_->stats();
+  mem_.set_write_latency(kMixLatency);
+  mem_.set_write_backpressure(kMixWritePress, kMixWritePress, kMixWritePress);
+
+  PlaySetup setup = play_contig_setup(kMixPlayBase, 48, 4);
+  play_store(setup);
+  load(good_load());
+  set_run(true);
+  start_stream();
+  mix_begin();
+  mix_run(20);
+  play_enable(setup);
+  mix_until([&] { return play_->source(); }, 400, "source switch");
+
+  etn::SpyRegs regs;
+  regs.enable = true;
+  regs.base = kMixSpyBase;
+  regs.stride = line_pitch();
+  regs.lines = 25;
+  regs.frames = 8;
+  regs.stat_base = kMixSpyStat;
+  mix_until([&] { return axil_.idle(); }, 20, "register access");
+  spy_program(regs);
+  spy_control(regs);
+
+  int64_t from = crossing();
+  uint64_t write_beats = mem_.write_beats();
+  uint64_t read_beats = play_stats.beats;
+  mix_run(total / 2);
+  uint64_t misses_before = play_stats.misses;
+
+  int64_t load_from = crossing();
+  mix_until([&] { return axil_.idle(); }, 20, "register access");
+  mix_load(second_load("load with playback and spy"), false);
+  int64_t load_to = crossing();
+  uint64_t misses_load = play_stats.misses - misses_before;
+  uint64_t loader_beats = mem_.loader_beats();
+
+  mix_run(total);
+  int64_t to = crossing();
+  write_beats = mem_.write_beats() - write_beats;
+  read_beats = play_stats.beats - read_beats;
+  uint64_t misses_after = play_stats.misses - misses_before - misses_load;
+  int64_t last_miss = play_missed_ ? stream_.crossing(play_miss_cycle_) : -1;
+  mix_until([&] { return axil_.idle(); }, 20, "register access");
+  spy_drain();
+  mix_play_off();
+  finish();
+
+  double span = static_cast<double>(std::max<int64_t>(to - from, 1));
+  std::printf("note: all_at_once: crossings %lld to %lld, %.3f spy write beats and %.3f playback read beats per "
+              "crossing (scores line 1 + status 1/%u, features %d)\n",
+              static_cast<long long>(from), static_cast<long long>(to), static_cast<double>(write_beats) / span,
+              static_cast<double>(read_beats) / span, regs.lines, beats());
+  std::printf("note: all_at_once: load in crossings %lld to %lld read %llu beats, playmiss %llu before it, %llu "
+              "during it, %llu after it, last in crossing %lld\n",
+              static_cast<long long>(load_from), static_cast<long long>(load_to),
+              static_cast<unsigned long long>(loader_beats), static_cast<unsigned long long>(misses_before),
+              static_cast<unsigned long long>(misses_load), static_cast<unsigned long long>(misses_after),
+              static_cast<long long>(last_miss));
+  std::printf("note: all_at_once: %llu register reads and %llu writes issued in the background, %llu counter reads "
+              "compared within the two-cycle counting span\n",
+              static_cast<unsigned long long>(mix_reg_reads_), static_cast<unsigned long long>(mix_reg_writes_),
+              static_cast<unsigned long long>(mix_lag_reads_));
+
+  for (const etn::SpyFrameInfo& frame : spy_.history())
+    if (!frame.scores) fail("all_at_once: spy frame " + std::to_string(frame.number) + " not in scores mode");
+  if (spy_stats.truncated || spy_stats.skipped)
+    fail("all_at_once: " + std::to_string(spy_stats.truncated) + " spy frames truncated and " +
+         std::to_string(spy_stats.skipped) + " skipped");
+  if (spy_stats.done < 10) fail("all_at_once: fewer than ten spy frames finished");
+  if (misses_before) fail("all_at_once: " + std::to_string(misses_before) + " playmiss crossings before the load");
+  if (last_miss > load_to + (to - load_to) / 2)
+    fail("all_at_once: playmiss in crossing " + std::to_string(last_miss) + ", in the second half after the load");
+  if (checker_.words() < static_cast<uint64_t>(total)) fail("all_at_once: fewer words than crossings");
+}
+
+// =============================================================================
+// Long random run
+// =============================================================================
+void Bench::test_long_random() {
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  int64_t earlier = 0;
+  const char* names[] = {"event errors", "orbit faults", "loads", "aborts", "spy changes", "playback changes",
+                         "resets"};
+  std::array<uint64_t, 7> done{};
+  const EventOp errors[] = {EventOp::Short, EventOp::Long, EventOp::Late, EventOp::Miss,
+                            EventOp::SofOpen, EventOp::Extra, EventOp::Stray};
+
+  std::vector<PlaySetup> stores = {play_contig_setup(kMixPlayBase, 40, 3),
+                                   play_strided_setup(kMixStrideBase, line_pitch() + 0x40u, 24, 4)};
+  for (const PlaySetup& setup : stores) play_store(setup);
+  auto start = [&] {
+    write(ETN_ORBIT_LEN, kMixOrbit);
+    load(good_load());
+    set_run(true);
+    start_stream();
+    mix_begin();
+  };
+  start();
+
+  bool second = false;
+  etn::SpyRegs regs;
+  while (earlier + crossing() < total) {
+    mix_run(crossing() + 50 + static_cast<int64_t>(rng_() % 400));
+    mix_until([&] { return axil_.idle(); }, 20, "register access");
+    uint32_t ctrl = rw_[ETN_CTRL] & kCtrlRw;
+    size_t action = rng_() % done.size();
+    ++done[action];
+    switch (action) {
+      case 0:
+        stream_.force(crossing() + 1, errors[rng_() % 7], static_cast<int>(rng_() % 3));
+        mix_run(crossing() + 2 + static_cast<int64_t>(rng_() % 5));
+        stream_.release();
+        break;
+      case 1:
+        if (rng_() % 2) {
+          stream_.extra_marker(crossing() + 3, static_cast<int>(rng_() % kPhases));
+        } else {
+          int64_t wrap = (crossing() / kMixOrbit + 1) * kMixOrbit;
+          if (wrap < crossing() + 3) wrap += kMixOrbit;
+          stream_.skip_marker(wrap);
+        }
+        break;
+      case 2:
+      case 3: {
+        LoadSpec spec = second ? good_load() : second_load("random load");
+        spec.label = action == 3 ? "random abort" : "random load";
+        bool abort = action == 3;
+        mix_load(spec, abort);
+        second = !second;
+
+        // A model is committed again at once, so masked words do not pile up
+        if (abort) mix_load(good_load(), false);
+        break;
+      }
+      case 4:
+        if (!(ctrl & ETN_CTRL_SPY_EN)) {
+          regs.enable = true;
+          regs.scores = rng_() % 2;
+          regs.park = rng_() % 4 == 0;
+          regs.base = kMixSpyBase;
+          regs.stride = regs.scores && rng_() % 2 ? 16u : line_pitch();
+          regs.lines = 2 + static_cast<uint32_t>(rng_() % 40);
+          regs.frames = 1 + static_cast<uint32_t>(rng_() % 8);
+          regs.park_store = static_cast<uint32_t>(rng_() % 32);
+          regs.stat_base = kMixSpyStat;
+          spy_program(regs);
+          spy_control(regs);
+        } else if (rng_() % 2) {
+          regs = spy_regs();
+          if (rng_() % 2) regs.scores = !regs.scores;
+          else regs.park = !regs.park;
+          if (regs.stride < line_pitch()) regs.scores = true;
+          spy_control(regs);
+        } else {
+          regs = spy_regs();
+          regs.enable = false;
+          spy_control(regs);
+        }
+        break;
+      case 5:
+        if (!(ctrl & ETN_CTRL_PLAY_EN)) {
+          PlaySetup setup = stores[rng_() % stores.size()];
+          setup.park_mode = rng_() % 4 == 0;
+          setup.park = static_cast<uint32_t>(rng_() % setup.frames);
+          play_enable(setup);
+        } else if (rng_() % 3 == 0) {
+          write(ETN_CTRL, ctrl ^ ETN_CTRL_PLAY_PARK);
+        } else {
+          play_disable();
+        }
+        break;
+      case 6:
+        earlier += crossing();
+        reset(6);
+        check_all_registers();
+        start();
+        break;
+      default:
+        break;
+    }
+  }
+
+  mix_until([&] { return axil_.idle(); }, 20, "register access");
+  if (rw_[ETN_CTRL] & ETN_CTRL_SPY_EN) spy_drain();
+  if (play_->busy()) mix_play_off();
+  earlier += crossing();
+  finish();
+
+  std::string counts;
+  for (size_t i = 0; i < done.size(); ++i) counts += std::string(i ? ", " : "") + std::to_string(done[i]) + " " + names[i];
+  std::printf("note: long_random: %lld crossings with %s\n", static_cast<long long>(earlier), counts.c_str());
+  std::printf("note: long_random: %llu register reads and %llu writes issued in the background, %llu counter reads "
+              "compared within the two-cycle counting span\n",
+              static_cast<unsigned long long>(mix_reg_reads_), static_cast<unsigned long long>(mix_reg_writes_),
+              static_cast<unsigned long long>(mix_lag_reads_));
+  for (size_t i = 0; i < done.size(); ++i)
+    if (done[i] == 0) fail(std::string("long_random: no ") + names[i] + ", the case was not exercised");
+}
+
+}  // namespace etna_tb
