@@ -72,7 +72,6 @@ module etn_spy_capture
   // ===========================================================================
   // Admission
   // ===========================================================================
-  logic                     active_q;
   logic                     open_q;
   logic                     renumber_q;
   logic [FRAME_LINES_W-1:0] left_q;
@@ -100,7 +99,9 @@ module etn_spy_capture
   assign admit_cycle = feat.valid && (feat.beat == '0);
   assign regs_ok = enable && (lines != '0) && (frames != '0)
       && (frames <= FRAME_COUNT_W'(MAX_FRAMES));
-  assign boundary = !active_q || (left_q == '0);
+  // Lines left in the frame are zero after reset and after a stop, so the
+  // count alone marks a frame boundary
+  assign boundary = (left_q == '0);
   assign frame_start = admit_cycle && boundary && regs_ok;
   assign frame_stop = admit_cycle && boundary && !regs_ok;
 
@@ -135,7 +136,6 @@ module etn_spy_capture
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_q   <= 1'b0;
       open_q     <= 1'b0;
       renumber_q <= 1'b1;
       left_q     <= '0;
@@ -144,13 +144,11 @@ module etn_spy_capture
       restart_q  <= 1'b0;
       ring_q     <= '0;
     end else if (frame_stop) begin
-      active_q   <= 1'b0;
       open_q     <= 1'b0;
       renumber_q <= 1'b1;
     end else if (frame_start) begin
-      active_q <= 1'b1;
-      left_q   <= lines - 1'b1;
-      open_q   <= open_now && !last_line;
+      left_q <= lines - 1'b1;
+      open_q <= open_now && !last_line;
       if (open_now) begin
         renumber_q <= 1'b0;
         full_q     <= line_full;
@@ -158,7 +156,7 @@ module etn_spy_capture
         restart_q  <= renumber_q;
         ring_q     <= ring_next;
       end
-    end else if (admit_cycle && active_q) begin
+    end else if (admit_cycle) begin
       left_q <= left_q - 1'b1;
       if (truncate || last_line) open_q <= 1'b0;
     end
