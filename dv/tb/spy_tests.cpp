@@ -17,6 +17,7 @@ constexpr uint32_t kScoresBase    = 0x60000FF0u;
 constexpr uint32_t kScoresStride  = 0x1018u;  // low bits ignored, 0x1010 taken
 constexpr uint32_t kScoresStat    = 0x6F000004u;
 constexpr int      kSpyLatency    = 160;      // 400 ns
+constexpr uint32_t kSpyOrbitLen   = 47;       // crossings per orbit in spy_orbit
 constexpr uint64_t kSpyDrainLimit = 400000;
 constexpr uint64_t kSpyWaitLimit  = 40000;
 constexpr uint64_t kStallCycles   = 800;      // 80 crossings
@@ -387,8 +388,8 @@ void Bench::spy_finish() {
 // Scenarios
 // =============================================================================
 void Bench::add_spy_tests(std::map<std::string, void (Bench::*)()>& tests) {
-  for (const char* name : {"spy_full", "spy_scores", "spy_park_wrap", "spy_before_lock", "spy_stall", "spy_bresp",
-                           "spy_mode_change", "spy_reset", "spy_full_rate"})
+  for (const char* name : {"spy_full", "spy_orbit", "spy_scores", "spy_park_wrap", "spy_before_lock", "spy_stall",
+                           "spy_bresp", "spy_mode_change", "spy_reset", "spy_full_rate"})
     tests[name] = &Bench::test_spy;
 }
 
@@ -480,22 +481,26 @@ void Bench::test_spy() {
     return;
   }
 
+  // A short orbit puts orbit wraps inside and between frames, so the ORBIT
+  // field of the status records changes from frame to frame
+  if (name == "spy_orbit") write(ETN_ORBIT_LEN, kSpyOrbitLen);
+
   load(good_load());
   set_run(true);
   start_stream();
   run_to(20);
   spy_poll_on_ = true;
 
-  if (name == "spy_full") {
+  if (name == "spy_full" || name == "spy_orbit") {
     spy_program(regs);
     spy_control(regs);
     spy_run_to(total);
     spy_drain();
     finish();
     if (stats.truncated || stats.skipped)
-      fail("spy_full: " + std::to_string(stats.truncated) + " frames truncated and " + std::to_string(stats.skipped) +
+      fail(name + ": " + std::to_string(stats.truncated) + " frames truncated and " + std::to_string(stats.skipped) +
            " skipped, expected none");
-    if (history.size() < 3 * regs.frames) fail("spy_full: fewer than three rings finished");
+    if (history.size() < 3 * regs.frames) fail(name + ": fewer than three rings finished");
   } else if (name == "spy_scores") {
     regs.scores = true;
     regs.lines = 37;
