@@ -27,6 +27,8 @@ UNITS = [
     ("etn_decision", "etn_decision"),
     ("etn_latency_seq", "etn_latency_seq"),
     ("etn_model_loader", "etn_model_loader"),
+    ("etn_spy", "etn_spy"),
+    ("etn_playback", "etn_playback"),
     ("etn_axi_port", "etn_axi_port"),
     ("etn_regs", "etn_regs"),
 ]
@@ -93,6 +95,9 @@ def parse_module(name, lines, start):
             module.types[label] = module.types.get(label, 0) + count
         else:
             raise ReportError(f"{name}: unexpected line {index}: {text!r}")
+    # A module holding only submodules has no local cell line
+    if module.cells is None and module.subs and not module.types:
+        module.cells = 0
     if module.cells is None:
         raise ReportError(f"{name}: no cell count")
     if sum(module.types.values()) != module.cells:
