@@ -198,8 +198,8 @@ playmiss 5     playback line not available (section 11)          ERR_PLAY
 
 Every crossing whose status is not valid is evaluated as the known invalid
 event, with all features zero, and its word carries the status. Each status
-other than valid, each extra event and each stray beat raises the INPUT_ERR
-interrupt. A SOF beat that also has tlast is a one-beat event and closes as
+other than valid and playmiss, each extra event and each stray beat raises the
+INPUT_ERR interrupt. A SOF beat that also has tlast is a one-beat event and closes as
 short.
 
 4.2 Event path
@@ -660,7 +660,10 @@ SPY_LINES of 1 or more and SPY_FRAMES of 1 to 32. The frame number and the
 ring position then restart at 0. Later frame starts follow every SPY_LINES
 crossings. At each frame start the spy takes CTRL.SPY_SCORE, CTRL.SPY_PARK and
 the registers SPY_BASE, SPY_STRIDE, SPY_LINES, SPY_FRAMES, SPY_PARK and
-SPY_STAT_BASE, and holds them for the frame. When SPY_EN is clear at a frame
+SPY_STAT_BASE, and holds them for the frame. The ring position of a frame is
+that of the frame before it plus one, or 0 when that is not below the
+SPY_FRAMES taken at this frame start. SPY_PARK may name any store from 0 to
+31, inside the ring or not. When SPY_EN is clear at a frame
 start, or the registers are out of range, the spy becomes idle and the frame
 in progress still finishes. A frame is in scores mode when SPY_SCORE is set or
 when its first crossing came from playback.
@@ -685,7 +688,8 @@ SPY_LINES crossings later. The event path never waits on the spy.
 with AWID 2 and INCR bursts of 16-byte beats with every byte strobe set. A
 line that crosses a 4 KB boundary is split into two bursts there, and no
 burst holds beats of two lines. The W beats of a burst are presented only
-after its AW has been accepted, or in the same cycle. Up to 32 bursts may
+after its AW has been accepted, so the subordinate must accept AW without
+waiting for write data. Up to 32 bursts may
 wait for their write response, which covers 400 ns of response latency at
 the full-capture rate.
 
@@ -693,7 +697,7 @@ the full-capture rate.
 have returned. Its 16-byte status record is then written in a one-beat burst
 to SPY_STAT_BASE + 16 x store, where store is the store the frame used. When
 the response of the status write returns, SPY_FRAME takes the frame number
-and SPY_DONE is raised. Frames finish in the order they started. A write
+and SPY_DONE is raised, both within two cycles. Frames finish in the order they started. A write
 error response (SLVERR or DECERR) to a line burst sets the write error flag of
 the frame that the burst belongs to and raises SPY_ERR. An error response to
 the status write raises SPY_ERR. The fields of the status record are given in
@@ -717,6 +721,11 @@ two cycles after its admission cycle. STATUS.SPY_BUSY is set while a frame is
 open or a frame has not finished its status write. SPY_SKIPPED is an RC
 counter as in section 10.2.
 
+**Budget.** A full-mode line takes BEATS + 1 of the ten write beats of a
+crossing and a frame adds one status beat, so full capture with no skipped
+frame needs SPY_LINES of 2 or more at the default build. The buffer then
+covers 400 ns of write response latency.
+
 11.2 Playback
 -------------
 
@@ -735,15 +744,19 @@ that cycle until every read of the enable has returned after a disable.
 ARID 1 and INCR bursts of at most 16 beats that never cross a 4 KB boundary.
 Contiguous lines (PLAY_STRIDE of 16 x BEATS) of one frame share a read, as
 many whole lines as fit in 16 beats, two at the default build. With any other
-stride a read holds one line. A line that crosses a 4 KB boundary is read in
-two bursts. The buffer holds 32 lines, and the space of a line is reserved
+stride a read holds one line. Near a 4 KB boundary a read takes the whole
+lines that fit before it, and a line that crosses the boundary is read alone
+in two bursts split there. A line that a crossing has taken before its read
+is issued is not read, and reading goes on with the oldest line not yet
+taken, so playback catches up as soon as memory allows. The buffer holds 32 lines, and the space of a line is reserved
 when its read is issued, so every read beat is accepted. Read space is
 shared with the loader as section 9.3 gives. CTRL.PLAY_PARK and PLAY_PARK are
 taken for a frame before its first read is issued and after the first read
 of the frame before it was issued.
 
 **Buffered lines.** A line whose last beat is accepted at the pins in cycle t
-is buffered from cycle t + 2 on. A line with any beat returned with SLVERR or
+is buffered from cycle t + 2 on, and a read whose last beat is accepted in
+cycle t no longer counts as outstanding from cycle t + 1. A line with any beat returned with SLVERR or
 DECERR is buffered as an error line. Buffered lines are counted at cycle 0 of
 every crossing.
 
@@ -755,9 +768,10 @@ playback is the source, stream beats are ignored and counted nowhere, and
 the framer restarts in IDLE when the stream is the source again. A crossing
 from playback has the PLAY bit set in its word. Its status is valid when its
 line is buffered and not an error line at its cycle 0, and playmiss
-otherwise. A line that is missed is still taken, and its beats are dropped
-when they arrive. Each playmiss crossing counts in ERR_PLAY and raises
-PLAY_ERR, and a read error response also raises PLAY_ERR. Playback replays
+otherwise. A line missed while its read is outstanding is still taken, and
+its beats are dropped when they arrive. Each playmiss crossing counts in ERR_PLAY and raises
+PLAY_ERR, and every read error response also raises PLAY_ERR, that of a read
+drained after a disable included. Playback replays
 features only, so a captured invalid crossing replays as its all-zero features
 and is evaluated as a valid event. STATUS.PLAY_SRC is set while the crossing
 in its window comes from playback.
@@ -768,8 +782,9 @@ frame number. Both are raised at most two cycles after the cycle 0 that takes
 the line.
 
 **Disable.** A write that clears PLAY_EN, accepted in cycle w, stops new
-reads from cycle w + 1 (a request already presented on AR stays until it is
-accepted). The crossing whose cycle 0 is the first after w and every later
+reads from cycle w + 1. One request that is already waiting for the AXI4
+port, behind a loader read, can still be issued after that cycle, and its
+beats are drained like the others. The crossing whose cycle 0 is the first after w and every later
 crossing come from the stream. Buffered lines are dropped, and every
 outstanding read is drained, with its beats accepted and dropped, before a
 new enable is taken.
@@ -777,7 +792,9 @@ new enable is taken.
 **Budget.** With contiguous lines at the default build, a read of two lines
 is issued while 16 reads and 32 lines are in flight, which covers 400 ns of
 read latency at one line per crossing. With strided lines, one line per read
-covers 375 ns. A longer latency gives playmiss crossings but never a hang or
+covers 375 ns for lines that do not cross a 4 KB boundary. A line split at
+4 KB takes two of the 16 reads, and at that latency it delays every later line
+by one read, so those lines can miss their crossings. A longer latency gives playmiss crossings but never a hang or
 a lost crossing. A full-mode spy frame can be played back with PLAY_STRIDE
 equal to its line pitch, 16 x (BEATS + 1). The word beat is not read.
 
