@@ -31,14 +31,18 @@ in this repository, or says that none does yet.
      - 256-beat spy buffer, a 9-beat line slot reserved when the features
        pass, the word beat filled in at release, bursts only for complete
        lines.
-     - Not covered. The spy is not built.
+     - Top-level runs ``spy_full`` and ``spy_full_rate`` (full mode with
+       responses at 400 ns, no truncation, no skipped frame), spy checker
+       (occupancy, complete lines only).
    * - DR-2
      - high
      - Playback at 400 ns read latency with a 16-line buffer and one line per
        read loses about one crossing in ten.
      - 32-line playback buffer, two contiguous lines per 16-beat read, strided
        frames specified to 375 ns.
-     - Not covered. Playback is not built.
+     - Top-level runs ``play_contig`` (400 ns, no playmiss) and
+       ``play_strided`` (375 ns, no playmiss). ``play_slow`` shows playmiss
+       above the cover.
    * - DR-3
      - high
      - Playback disabled with reads in flight and enabled again with a new
@@ -46,7 +50,8 @@ in this repository, or says that none does yet.
        switched the source before any line had arrived.
      - Disable stops issuing and drains every read before a new enable. The
        source switches at a crossing boundary once 24 lines are buffered.
-     - Not covered. Playback is not built.
+     - Top-level run ``play_toggle``, playback checker (drain before a new
+       enable).
    * - DR-4
      - high
      - RUN set before the first orbit marker left the timebase unaligned, and
@@ -61,7 +66,8 @@ in this repository, or says that none does yet.
        bursts were acknowledged, and an error was flagged on the wrong frame.
      - Each burst carries its frame number in an in-order queue beside the
        write response channel. Status is set when the last response returns.
-     - Not covered. The spy is not built.
+     - Top-level run ``spy_bresp`` (SLVERR on a frame with later frames in
+       flight, DECERR on the second burst of a split line).
    * - DR-6
      - high
      - 96 bin muxes of 64:1 x 7 bits as mux trees cost about 42,000 cells on
@@ -106,14 +112,14 @@ in this repository, or says that none does yet.
        feature beats under a clean frame status.
      - Spy mode, enable and park changes and the playback switch take effect at
        the next spy frame start, and the frame status records the mode.
-     - Not covered. The spy and playback are not built.
+     - Top-level runs ``spy_mode_change`` and ``play_spy``.
    * - DR-12
      - medium
      - A crossing captured as invalid replays as valid all-zero features, so
        its replayed word can differ.
      - No fix. The playback budget of 8+1 beats per crossing leaves no room to
        read the word beat, so playback replays features only, as specified.
-     - Not covered. Playback is not built.
+     - Top-level runs ``play_invalid`` and ``play_spy`` (round trip).
 
 2. Second review
 ================
@@ -138,7 +144,7 @@ Nothing was run for them at the time of the reading.
        another crossing's word.
      - The spy opens frames and reserves lines only for crossings at or after
        the lock crossing (specification, spy section).
-     - Not covered. The spy is not built.
+     - Top-level run ``spy_before_lock``.
    * - DR-14
      - high
      - A long write stall fills the spy buffer, and the next frame cannot admit
@@ -146,7 +152,7 @@ Nothing was run for them at the time of the reading.
        so it never completes, and later frames wait behind it.
      - A frame whose first line cannot be reserved is not opened. Its store is
        kept for the next frame, SPY_SKIPPED counts it and SPY_ERR is raised.
-     - Not covered. The spy is not built.
+     - Top-level run ``spy_stall``.
    * - DR-15
      - medium
      - Two parts of the plan gave different rules for a phase-0 orbit marker at

@@ -74,25 +74,55 @@ agreement falls below 99.5 %, and it prints every disagreement.
 5. Spy and playback
 ===================
 
-The spy and playback units are not built. The cases below are planned for
-them and have no test yet.
+The spy and playback have transaction-level models of their own, written from
+the specification (dv/model/etn_spy_model and dv/model/etn_play_model). The
+playback model watches the AR and R pins, decides which lines are buffered at
+every crossing start, and feeds the reference model the replayed features. The
+spy model watches the W and B pins, decides every admission from the buffer
+occupancy, and gives the crossings each frame must hold. Every W beat is tied
+to its burst and line, each finished frame is compared line by line with the
+features and words of its crossings, and each status record field by field.
+The runs are listed in the following table.
 
-=========================================== ==================================
-Case                                        Expected
-=========================================== ==================================
-spy armed before the first orbit marker     first frame opens at the lock
-                                            crossing, every frame holds the
-                                            crossings its status claims
-write stall of 80 crossings, full mode,     truncated frame with its true line
-SPY_LINES 4, SPY_FRAMES 8                   count, next frames skipped and
-                                            counted in SPY_SKIPPED, no hang
-ring wrapping while parked                  store SPY_PARK rewritten, ring
-                                            position advances, status right
-write responses 400 ns late, SLVERR         error flagged on the frame that
-                                            owns the burst
-playback enable, disable with reads in      old lines drained, never played
-flight, enable with a new base              as the new frame
-playback at 400 ns latency, contiguous      no crossing lost
-mode change in the middle of a frame        takes effect at the next frame
-captured invalid crossing played back       evaluated as valid zero features
-=========================================== ==================================
+=================== ==========================================================
+Run                 Case
+=================== ==========================================================
+spy_full            SPY_FRAMES 8 and SPY_PARK 3 set as the mission software
+                    does, full mode, several rings, responses at 400 ns
+spy_orbit           full mode with an orbit of 47 crossings, so the ORBIT
+                    field of the status records changes between frames
+spy_scores          scores mode, SPY_LINES not a multiple of 16, stride
+                    across 4 KB
+spy_park_wrap       park mode held over more than two ring wraps
+spy_before_lock     spy armed before the first orbit marker
+spy_stall           writes stalled for 80 crossings: truncated frame with its
+                    true line count, skipped frames, SPY_ERR, recovery
+spy_bresp           responses 400 ns late with SLVERR and DECERR, on a line
+                    burst, on the second burst of a split line and on a
+                    status write
+spy_mode_change     mode, park and enable changed inside a frame
+spy_reset           reset with writes outstanding, access and re-arm in the
+                    first cycle after reset
+spy_full_rate       full mode at 9 of 10 beats per crossing, responses at
+                    400 ns, no backpressure, 15 rings
+play_contig         contiguous frames at 400 ns over several rings
+play_strided        strided frames at 375 ns
+play_slow           read latency above the cover: playmiss, ERR_PLAY,
+                    PLAY_ERR, no hang
+play_toggle         disable with reads in flight, enable with a new base
+play_rerr           SLVERR on one playback read
+play_park           park mode over a ring wrap
+play_invalid        stored all-zero features replay as a valid event
+play_load           model load sharing the 16 reads with playback
+play_reset          reset with reads outstanding, access in the first cycle
+play_spy            spy frames while playback is the source (scores mode),
+                    and a full-mode frame played back as a round trip
+all_at_once         playback at 400 ns, spy, a second load, backpressure on
+                    every channel and register traffic, 20,000 crossings
+long_random         random event errors, marker faults, loads, aborts, spy
+                    and playback changes and resets on a fixed seed
+=================== ==========================================================
+
+Spy runs also run on F16_E4_D4_C1 and F64_E16_D8_C4, and playback runs on
+F16_E4_D4_C1 and F32_E5_D5_C2. The model self-tests (dv/model/test_ref_model
+and dv/model/test_spy_model) run with the unit testbenches.
