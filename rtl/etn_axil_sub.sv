@@ -61,6 +61,9 @@ module etn_axil_sub
   logic              aw_fire;
   logic              w_fire;
   logic              rd_en;
+  logic              aw_clk;
+  logic              w_clk;
+  logic              r_clk;
 
   // ---------------------------------------------------------------------------
   // Handshake
@@ -93,13 +96,11 @@ module etn_axil_sub
       aw_held   <= 1'b0;
       w_held    <= 1'b0;
       b_pending <= 1'b0;
-      b_err     <= 1'b0;
     end else begin
       if (wr_en) begin
         aw_held   <= 1'b0;
         w_held    <= 1'b0;
         b_pending <= 1'b1;
-        b_err     <= wr_err;
       end else begin
         if (aw_fire) aw_held <= 1'b1;
         if (w_fire) w_held <= 1'b1;
@@ -109,11 +110,27 @@ module etn_axil_sub
   end
 
   always_ff @(posedge clk) begin
-    if (aw_fire) aw_index <= s_axil_awaddr[CSR_ADDR_W-1:2];
-    if (w_fire) begin
-      w_data <= s_axil_wdata;
-      w_strb <= s_axil_wstrb;
-    end
+    if (wr_en) b_err <= wr_err;
+  end
+
+  // Held address and data
+  etn_clock_gate u_aw_gate (
+      .clk (clk),
+      .en  (aw_fire),
+      .gclk(aw_clk)
+  );
+
+  etn_clock_gate u_w_gate (
+      .clk (clk),
+      .en  (w_fire),
+      .gclk(w_clk)
+  );
+
+  always_ff @(posedge aw_clk) aw_index <= s_axil_awaddr[CSR_ADDR_W-1:2];
+
+  always_ff @(posedge w_clk) begin
+    w_data <= s_axil_wdata;
+    w_strb <= s_axil_wstrb;
   end
 
   // ---------------------------------------------------------------------------
@@ -123,19 +140,20 @@ module etn_axil_sub
   assign rd_index = s_axil_araddr[CSR_ADDR_W-1:2];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r_pending <= 1'b0;
-      r_err     <= 1'b0;
-    end else if (rd_en) begin
-      r_pending <= 1'b1;
-      r_err     <= rd_err;
-    end else if (s_axil_rready) begin
-      r_pending <= 1'b0;
-    end
+    if (!rst_n) r_pending <= 1'b0;
+    else if (rd_en) r_pending <= 1'b1;
+    else if (s_axil_rready) r_pending <= 1'b0;
   end
 
-  always_ff @(posedge clk) begin
-    if (rd_en) r_data <= rd_data;
+  etn_clock_gate u_r_gate (
+      .clk (clk),
+      .en  (rd_en),
+      .gclk(r_clk)
+  );
+
+  always_ff @(posedge r_clk) begin
+    r_err  <= rd_err;
+    r_data <= rd_data;
   end
 
 endmodule : etn_axil_sub

@@ -53,7 +53,6 @@ module etn_regs
   localparam int IndexW = CSR_ADDR_W - 2;
   localparam int MapWords = 1 << IndexW;
   localparam int RateW = 32;
-  localparam int RateSegment = 8;
   localparam int ErrSources = 9;  // ERR_SHORT to ERR_PLAY, then SPY_SKIPPED
   localparam int CtrlW = CTRL_PLAY_PARK + 1;
   localparam int LinesW = 16;
@@ -188,11 +187,6 @@ module etn_regs
 
   localparam logic [MapWords-1:0] Map = map_of_blocks();
 
-  // all bits of value below bit n set
-  function automatic logic ones_below(input logic [RateW-1:0] value, input int n);
-    return (value | ~low_bits(n)) == '1;
-  endfunction
-
   // ERR_SHORT to ERR_PLAY are contiguous, and SPY_SKIPPED stands apart
   function automatic logic [CSR_ADDR_W-1:0] err_offset(input int n);
     return n < ErrSources - 1 ? R_ERR_SHORT + CSR_ADDR_W'(4 * n) : R_SPY_SKIPPED;
@@ -218,8 +212,7 @@ module etn_regs
   logic [           MAX_CLASSES-1:0] wr_prescale;
   logic [            ErrSources-1:0] wr_err_count;
 
-  logic [                       3:0] wr_lane;
-  logic [                      31:0] rw_word          [    RW_REGS];
+  logic [                      31:0] rw_word         [    RW_REGS];
   logic [                 CtrlW-1:0] ctrl;
   logic [                      31:0] model_base;
   logic [                      31:0] model_len;
@@ -229,22 +222,26 @@ module etn_regs
   logic [MAX_CLASSES*PRESCALE_W-1:0] prescale;
 
   logic [                 RateW-1:0] rate_window;
-  logic [                 RateW-1:0] rate_words;
-  logic [                 RateW-1:0] rate_words_next;
-  logic [                 RateW-1:0] rate_words_carry;
-  logic [                 RateW-1:0] rate_seq_carry;
-  logic                              rate_live;
-  logic                              rate_words_in;
+  logic [                 RateW-1:0] rate_left;
+  logic [                 RateW-1:0] rate_step_in;
+  logic [                 RateW-1:0] rate_step;
   logic [                 RateW-1:0] rate_seq;
-  logic [                 RateW-1:0] rate_count       [MAX_CLASSES];
+  logic [                 RateW-1:0] rate_count      [MAX_CLASSES];
+  logic                              rate_live;
   logic                              rate_word;
+  logic                              rate_last;
   logic                              rate_end;
-  logic                              rate_load;
-  logic                              rate_keep;
   logic                              rate_restart;
+  logic                              rate_fresh;
+  logic                              left_en;
+  logic                              left_clk;
+  logic                              counts_valid;
+  logic [                 RateW-1:0] rate_count_read;
+  logic                              count_en;
+  logic                              count_clk;
 
   logic [            ErrSources-1:0] err_event;
-  logic [              ERRCNT_W-1:0] err_count        [ ErrSources];
+  logic [              ERRCNT_W-1:0] err_count       [ ErrSources];
 
   logic [                 IRQ_W-1:0] irq_event;
   logic [                 IRQ_W-1:0] irq_clear;
@@ -350,38 +347,37 @@ module etn_regs
   assign csr.abort_req    = wr_ctrl && wr_strb[0] && wr_data[CTRL_ABORT];
 
   // ---------------------------------------------------------------------------
-  // Read-write register bits
+  // Read-write registers
   // ---------------------------------------------------------------------------
-  // Each stored bit is one AND-OR cell that loads, holds or resets it. The
-  // library has no enable flop, and the generic mapping of enable, strobe and
-  // reset took nearly three cells a bit.
-  for (genvar b = 0; b < 4; b++) begin : g_lane
-    assign wr_lane[b] = rst_n && wr_en && wr_strb[b];
-  end
-
+  // Each used byte lane has its own clock gate, so a stored bit needs no hold
+  // select. The gates are open during reset to load the reset values.
   for (genvar r = 0; r < RW_REGS; r++) begin : g_rw
     logic hit;
 
-    assign hit = wr_index == index_of(RwRegs[r].offset);
+    assign hit = wr_en && wr_index == index_of(RwRegs[r].offset);
 
     for (genvar b = 0; b < 4; b++) begin : g_lane
       if (RwRegs[r].stored[8*b+:8] != '0) begin : g_used
-        logic keep;
+        logic lane_en;
+        logic lane_clk;
 
-        assign keep = rst_n && !(hit && wr_lane[b]);
+        assign lane_en = !rst_n || (hit && wr_strb[b]);
+
+        etn_clock_gate u_gate (
+            .clk (clk),
+            .en  (lane_en),
+            .gclk(lane_clk)
+        );
 
         for (genvar i = 8 * b; i < 8 * b + 8; i++) begin : g_bit
           if (RwRegs[r].stored[i]) begin : g_held
-            logic held_next;
+            logic held;
 
-            etn_and_or3 u_bit (
-                .term_a({hit, wr_lane[b], wr_data[i]}),
-                .term_b({keep, rw_word[r][i], 1'b1}),
-                .term_c({!rst_n, RwRegs[r].reset[i], 1'b1}),
-                .out   (held_next)
-            );
+            always_ff @(posedge lane_clk) begin
+              held <= rst_n ? wr_data[i] : RwRegs[r].reset[i];
+            end
 
-            always_ff @(posedge clk) rw_word[r][i] <= held_next;
+            assign rw_word[r][i] = held;
           end else begin : g_none
             assign rw_word[r][i] = 1'b0;
           end
@@ -395,90 +391,87 @@ module etn_regs
   // ---------------------------------------------------------------------------
   // Spy and playback settings
   // ---------------------------------------------------------------------------
-  assign spy_base           = rw_word[RW_SPY_BASE];
-  assign spy_stride         = rw_word[RW_SPY_STRIDE];
-  assign spy_lines          = LinesW'(rw_word[RW_SPY_LINES]);
-  assign spy_frames         = FramesW'(rw_word[RW_SPY_FRAMES]);
-  assign spy_park           = ParkW'(rw_word[RW_SPY_PARK]);
-  assign spy_stat_base      = rw_word[RW_SPY_STAT_BASE];
-  assign play_base          = rw_word[RW_PLAY_BASE];
-  assign play_stride        = rw_word[RW_PLAY_STRIDE];
-  assign play_lines         = LinesW'(rw_word[RW_PLAY_LINES]);
-  assign play_frames        = FramesW'(rw_word[RW_PLAY_FRAMES]);
-  assign play_park          = ParkW'(rw_word[RW_PLAY_PARK]);
+  assign spy_base = rw_word[RW_SPY_BASE];
+  assign spy_stride = rw_word[RW_SPY_STRIDE];
+  assign spy_lines = LinesW'(rw_word[RW_SPY_LINES]);
+  assign spy_frames = FramesW'(rw_word[RW_SPY_FRAMES]);
+  assign spy_park = ParkW'(rw_word[RW_SPY_PARK]);
+  assign spy_stat_base = rw_word[RW_SPY_STAT_BASE];
+  assign play_base = rw_word[RW_PLAY_BASE];
+  assign play_stride = rw_word[RW_PLAY_STRIDE];
+  assign play_lines = LinesW'(rw_word[RW_PLAY_LINES]);
+  assign play_frames = FramesW'(rw_word[RW_PLAY_FRAMES]);
+  assign play_park = ParkW'(rw_word[RW_PLAY_PARK]);
 
-  assign csr.spy_en         = ctrl[CTRL_SPY_EN];
-  assign csr.spy_score      = ctrl[CTRL_SPY_SCORE];
-  assign csr.spy_park_mode  = ctrl[CTRL_SPY_PARK];
-  assign csr.spy_base       = spy_base;
-  assign csr.spy_stride     = spy_stride;
-  assign csr.spy_lines      = spy_lines;
-  assign csr.spy_frames     = spy_frames;
-  assign csr.spy_park       = spy_park;
-  assign csr.spy_stat_base  = spy_stat_base;
-  assign csr.play_en        = ctrl[CTRL_PLAY_EN];
+  assign csr.spy_en = ctrl[CTRL_SPY_EN];
+  assign csr.spy_score = ctrl[CTRL_SPY_SCORE];
+  assign csr.spy_park_mode = ctrl[CTRL_SPY_PARK];
+  assign csr.spy_base = spy_base;
+  assign csr.spy_stride = spy_stride;
+  assign csr.spy_lines = spy_lines;
+  assign csr.spy_frames = spy_frames;
+  assign csr.spy_park = spy_park;
+  assign csr.spy_stat_base = spy_stat_base;
+  assign csr.play_en = ctrl[CTRL_PLAY_EN];
   assign csr.play_park_mode = ctrl[CTRL_PLAY_PARK];
-  assign csr.play_base      = play_base;
-  assign csr.play_stride    = play_stride;
-  assign csr.play_lines     = play_lines;
-  assign csr.play_frames    = play_frames;
-  assign csr.play_park      = play_park;
+  assign csr.play_base = play_base;
+  assign csr.play_stride = play_stride;
+  assign csr.play_lines = play_lines;
+  assign csr.play_frames = play_frames;
+  assign csr.play_park = play_park;
 
   // ---------------------------------------------------------------------------
   // Rate counters
   // ---------------------------------------------------------------------------
   // A word released in the cycle of a RATE_WINDOW write belongs to the
   // discarded window and is not counted.
-  assign rate_live          = rate_window != '0;
-  assign rate_word          = csr.trig_valid && rate_live && !wr_rate_window;
-  assign rate_end           = rate_word && rate_words_next == rate_window;
-  assign rate_load          = rst_n && rate_end;
-  assign rate_restart       = !rst_n || wr_rate_window || rate_end;
-  assign rate_keep          = rst_n && !rate_end;
+  assign rate_live = rate_window != '0;
+  assign rate_word = csr.trig_valid && rate_live && !wr_rate_window;
+  assign rate_last = csr.trig_valid &&
+      (rate_fresh ? rate_window == RateW'(1) : rate_left == RateW'(1));
+  assign rate_end = rate_last && !wr_rate_window;
+  assign rate_restart = !rst_n || wr_rate_window || rate_end;
 
-  // The increments ripple through placed AND cells within 8-bit segments, and
-  // each segment takes its carry from a wide AND of the bits below it. The
-  // generic mapping builds a prefix tree and took about five cells a bit
-  // instead of three, and a 32-bit ripple takes 2.4 ns at the slow corner.
-  // The late write decode only clears.
-  assign rate_words_in      = csr.trig_valid && rate_live;
+  // A new window counts down from RATE_WINDOW at its first word, so neither a
+  // write nor a window end reloads the count. RATE_SEQ steps only at a window
+  // end and shares the incrementer.
+  assign rate_step_in = rate_last ? rate_seq : rate_fresh ? ~rate_window : ~rate_left;
+  assign rate_step = rate_step_in + 1'b1;
+  assign left_en = rate_word && !rate_last;
 
-  for (genvar i = 0; i < RateW; i++) begin : g_rate_bit
-    logic seq_next;
-
-    if (i % RateSegment == 0) begin : g_skip
-      assign rate_words_carry[i] = rate_words_in && ones_below(rate_words, i);
-      assign rate_seq_carry[i]   = ones_below(rate_seq, i);
-    end else begin : g_ripple
-      etn_and_or3 u_words_carry (
-          .term_a({rate_words_carry[i-1], rate_words[i-1], 1'b1}),
-          .term_b(3'b000),
-          .term_c(3'b000),
-          .out   (rate_words_carry[i])
-      );
-
-      etn_and_or3 u_seq_carry (
-          .term_a({rate_seq_carry[i-1], rate_seq[i-1], 1'b1}),
-          .term_b(3'b000),
-          .term_c(3'b000),
-          .out   (rate_seq_carry[i])
-      );
-    end
-
-    etn_and_or3 u_seq (
-        .term_a({rate_load, rate_seq[i] ^ rate_seq_carry[i], 1'b1}),
-        .term_b({rate_keep, rate_seq[i], 1'b1}),
-        .term_c(3'b000),
-        .out   (seq_next)
-    );
-
-    assign rate_words_next[i] = rate_words[i] ^ rate_words_carry[i];
-
-    always_ff @(posedge clk) begin
-      rate_words[i] <= !rate_restart && rate_words_next[i];
-      rate_seq[i]   <= seq_next;
-    end
+  always_ff @(posedge clk) begin
+    if (rate_restart) rate_fresh <= 1'b1;
+    else if (rate_word) rate_fresh <= 1'b0;
   end
+
+  etn_clock_gate u_left_gate (
+      .clk (clk),
+      .en  (left_en),
+      .gclk(left_clk)
+  );
+
+  always_ff @(posedge left_clk) rate_left <= ~rate_step;
+
+  // The counts read as zero until the first window ends, so they need no
+  // reset
+  assign count_en = !rst_n || rate_end;
+
+  etn_clock_gate u_count_gate (
+      .clk (clk),
+      .en  (count_en),
+      .gclk(count_clk)
+  );
+
+  always_ff @(posedge count_clk) begin
+    rate_seq <= rst_n ? rate_step : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) counts_valid <= 1'b0;
+    else if (rate_end) counts_valid <= 1'b1;
+  end
+
+  assign rate_count_read = counts_valid ? rate_count[rd_index[1:0]] : '0;
 
   // Classes at or above CLASSES never trigger, so they have no counter
   for (genvar c = 0; c < MAX_CLASSES; c++) begin : g_rate
@@ -494,18 +487,7 @@ module etn_regs
         else total <= total_next;
       end
 
-      for (genvar i = 0; i < RateW; i++) begin : g_bit
-        logic count_next;
-
-        etn_and_or3 u_bit (
-            .term_a({rate_load, total_next[i], 1'b1}),
-            .term_b({rate_keep, count[i], 1'b1}),
-            .term_c(3'b000),
-            .out   (count_next)
-        );
-
-        always_ff @(posedge clk) count[i] <= count_next;
-      end
+      always_ff @(posedge count_clk) count <= total_next;
 
       assign rate_count[c] = count;
     end else begin : g_none
@@ -516,10 +498,8 @@ module etn_regs
   // ---------------------------------------------------------------------------
   // Error counters
   // ---------------------------------------------------------------------------
-  // RC counters of 16 bits that saturate. A clearing write loads the event of
-  // its own cycle. The carry ripples through 16 placed AND cells, about 1.3 ns
-  // at the slow corner from the event flops, and the carry out of the top bit
-  // marks a saturated count.
+  // RC counters that saturate. A clearing write loads the event of its own
+  // cycle.
   assign err_event = {
     csr.spy_skip,
     csr.play_miss,
@@ -533,27 +513,26 @@ module etn_regs
   };
 
   for (genvar n = 0; n < ErrSources; n++) begin : g_err
-    logic [  ERRCNT_W:0] carry;
-    logic [ERRCNT_W-1:0] count_next;
-    logic                keep;
-    logic                restart;
+    logic                clear;
+    logic                step_en;
+    logic                step_clk;
+    logic [ERRCNT_W-1:0] count;
 
-    assign carry[0] = err_event[n];
-    assign keep     = rst_n && !wr_err_count[n];
-    assign restart  = rst_n && wr_err_count[n] && err_event[n];
+    assign clear   = !rst_n || wr_err_count[n];
+    assign step_en = clear || (err_event[n] && count != '1);
 
-    for (genvar i = 0; i < ERRCNT_W; i++) begin : g_bit
-      etn_and_or3 u_carry (
-          .term_a({carry[i], err_count[n][i], 1'b1}),
-          .term_b(3'b000),
-          .term_c(3'b000),
-          .out   (carry[i+1])
-      );
+    etn_clock_gate u_gate (
+        .clk (clk),
+        .en  (step_en),
+        .gclk(step_clk)
+    );
 
-      assign count_next[i] = keep && ((err_count[n][i] ^ carry[i]) || carry[ERRCNT_W]);
+    always_ff @(posedge step_clk) begin
+      if (clear) count <= ERRCNT_W'(rst_n && err_event[n]);
+      else count <= count + 1'b1;
     end
 
-    always_ff @(posedge clk) err_count[n] <= count_next | ERRCNT_W'(restart);
+    assign err_count[n] = count;
   end
 
   // ---------------------------------------------------------------------------
@@ -624,10 +603,10 @@ module etn_regs
       index_at(R_PRESCALE0, 3):   rd_data[PRESCALE_W-1:0] = prescale[3*PRESCALE_W+:PRESCALE_W];
       index_of(R_RATE_WINDOW):    rd_data = rate_window;
       index_of(R_RATE_SEQ):       rd_data = rate_seq;
-      index_of(R_RATE_COUNT0):    rd_data = rate_count[0];
-      index_at(R_RATE_COUNT0, 1): rd_data = rate_count[1];
-      index_at(R_RATE_COUNT0, 2): rd_data = rate_count[2];
-      index_at(R_RATE_COUNT0, 3): rd_data = rate_count[3];
+      index_of(R_RATE_COUNT0):    rd_data = rate_count_read;
+      index_at(R_RATE_COUNT0, 1): rd_data = rate_count_read;
+      index_at(R_RATE_COUNT0, 2): rd_data = rate_count_read;
+      index_at(R_RATE_COUNT0, 3): rd_data = rate_count_read;
       index_of(R_ERR_SHORT):      rd_data[ERRCNT_W-1:0] = err_count[0];
       index_of(R_ERR_LONG):       rd_data[ERRCNT_W-1:0] = err_count[1];
       index_of(R_ERR_LATE):       rd_data[ERRCNT_W-1:0] = err_count[2];
