@@ -63,6 +63,10 @@ module etn_event_in
   logic [ORBIT_W-1:0] orbit_next;
   logic               orbit_event;
   logic               orbit_count;
+  logic               orbit_step;
+  logic               crossing_step;
+  logic               orbit_clk;
+  logic               crossing_clk;
 
   // The lock cycle is phase 0 of the lock crossing while the state still
   // reads unlocked, so the framer and run sample treat it as active.
@@ -89,27 +93,50 @@ module etn_event_in
     if (!rst_n) begin
       locked_q <= 1'b0;
       phase_q  <= '0;
-      bx_q     <= '0;
-      orbit_q  <= '0;
-      xseq_q   <= '0;
-      bank_q   <= '0;
-      age_q    <= '0;
     end else if (lock_now) begin
       locked_q <= 1'b1;
       phase_q  <= PHASE_W'(1);
     end else if (locked_q) begin
       phase_q <= last_phase ? '0 : phase_q + 1'b1;
+    end
+  end
 
-      if (first_phase) begin
-        bx_q    <= bx_next;
-        orbit_q <= orbit_next;
-      end
+  // Crossing counters step once a crossing, through clock gates that are
+  // also open in reset
+  assign orbit_step    = !rst_n || first_phase;
+  assign crossing_step = !rst_n || last_phase;
 
-      if (last_phase) begin
-        xseq_q <= xseq_q + 1'b1;
-        bank_q <= (bank_q == FinalBank) ? '0 : bank_q + 1'b1;
-        if (age_q != '1) age_q <= age_q + 1'b1;
-      end
+  etn_clock_gate u_orbit_gate (
+      .clk (clk),
+      .en  (orbit_step),
+      .gclk(orbit_clk)
+  );
+
+  etn_clock_gate u_crossing_gate (
+      .clk (clk),
+      .en  (crossing_step),
+      .gclk(crossing_clk)
+  );
+
+  always_ff @(posedge orbit_clk) begin
+    if (!rst_n) begin
+      bx_q    <= '0;
+      orbit_q <= '0;
+    end else begin
+      bx_q    <= bx_next;
+      orbit_q <= orbit_next;
+    end
+  end
+
+  always_ff @(posedge crossing_clk) begin
+    if (!rst_n) begin
+      xseq_q <= '0;
+      bank_q <= '0;
+      age_q  <= '0;
+    end else begin
+      xseq_q <= xseq_q + 1'b1;
+      bank_q <= (bank_q == FinalBank) ? '0 : bank_q + 1'b1;
+      if (age_q != '1) age_q <= age_q + 1'b1;
     end
   end
 
@@ -149,7 +176,7 @@ module etn_event_in
   logic              play_q;
   logic              play_now;
   logic              play_beat;
-  logic              stream_beat;
+  logic              stream_data;
   logic              src_valid;
   logic [WORD_W-1:0] src_data;
   logic              src_sof;
@@ -165,22 +192,16 @@ module etn_event_in
     else if (crossing_start) play_q <= play.source;
   end
 
-  assign src_valid   = s_axis_tvalid && !play_now;
-  assign src_sof     = s_axis_tuser;
-  assign src_last    = s_axis_tlast;
-  assign play_beat   = |play.bank;
-  assign stream_beat = !play_beat;
+  assign src_valid = s_axis_tvalid && !play_now;
+  assign src_sof = s_axis_tuser;
+  assign src_last = s_axis_tlast;
+  assign play_beat = |play.bank;
+  assign stream_data = !play_now;
 
-  // One AND-OR cell a bit selects the stream or a playback buffer bank, which
-  // also spares the bank select behind a single deep buffer.
-  for (genvar i = 0; i < WORD_W; i++) begin : g_src_data
-    etn_and_or3 u_bit (
-        .term_a({stream_beat, s_axis_tdata[i], 1'b1}),
-        .term_b({play.bank[0], play.data[0][i], 1'b1}),
-        .term_c({play.bank[1], play.data[1][i], 1'b1}),
-        .out   (src_data[i])
-    );
-  end
+  // Playback beats come only in a playback crossing, after its cycle 0, so
+  // the crossing source selects the stream and the bank selects the buffer.
+  assign src_data = ({WORD_W{stream_data}} & s_axis_tdata) |
+      ({WORD_W{play.bank[0]}} & play.data[0]) | ({WORD_W{play.bank[1]}} & play.data[1]);
 
   frame_state_e              frame_q;
   frame_state_e              frame_next;
@@ -296,16 +317,18 @@ module etn_event_in
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      frame_q  <= FR_IDLE;
-      count_q  <= '0;
-      taken_q  <= 1'b0;
-      status_q <= EV_MISSING;
+      frame_q <= FR_IDLE;
+      taken_q <= 1'b0;
     end else begin
-      frame_q  <= frame_next;
-      count_q  <= count_next;
-      taken_q  <= taken_next;
-      status_q <= status_next;
+      frame_q <= frame_next;
+      taken_q <= taken_next;
     end
+  end
+
+  // The beat count is used only while OPEN and the status only once taken
+  always_ff @(posedge clk) begin
+    count_q  <= count_next;
+    status_q <= status_next;
   end
 
   // Error pulses, one cycle after the beat or marker
@@ -339,17 +362,15 @@ module etn_event_in
 
   // Labels of crossing n are taken at its phase 9 and held until phase 9 of
   // crossing n+1, which covers the meta cycle and every feature beat.
-  always_ff @(posedge clk) begin
-    if (last_phase) begin
-      label_tag_q       <= xseq_q;
-      label_bank_q      <= bank_q;
-      label_q.orbit     <= orbit_q[15:0];
-      label_q.bx        <= bx_q;
-      label_q.status    <= window_status;
-      label_q.run       <= run_q;
-      label_q.orbit_err <= orbit_flag_q || orbit_event;
-      label_q.playback  <= play_q;
-    end
+  always_ff @(posedge crossing_clk) begin
+    label_tag_q       <= xseq_q;
+    label_bank_q      <= bank_q;
+    label_q.orbit     <= orbit_q[15:0];
+    label_q.bx        <= bx_q;
+    label_q.status    <= window_status;
+    label_q.run       <= run_q;
+    label_q.orbit_err <= orbit_flag_q || orbit_event;
+    label_q.playback  <= play_q;
   end
 
   always_ff @(posedge clk) begin
@@ -399,14 +420,14 @@ module etn_event_in
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       feat_valid_q <= 1'b0;
-      feat_beat_q  <= '0;
       feat_last_q  <= 1'b0;
     end else begin
       feat_valid_q <= read_en;
-      feat_beat_q  <= read_beat;
       feat_last_q  <= read_en && (read_beat == FinalBeat);
     end
   end
+
+  always_ff @(posedge clk) feat_beat_q <= read_beat;
 
   assign feat.valid = feat_valid_q;
   assign feat.beat  = feat_beat_q;
