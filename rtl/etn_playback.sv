@@ -33,7 +33,6 @@ module etn_playback
   localparam int StoreW = FRAME_STORE_W;
   localparam int StepW = $clog2(LinesW);
   localparam int RamWords = PLAY_BUF_LINES << BeatW;
-  localparam int LowW = AddrW / 2;
   localparam int DebtW = 2;
 
   // Two banks when the buffer is deeper than the deepest regfile macro, so
@@ -75,10 +74,8 @@ module etn_playback
   // settings held from the enable
   logic        [         AddrW-1:0] base_q;
   logic        [         AddrW-1:0] stride_q;
-  logic                             keep_settings;
-  logic        [         AddrW-1:0] base_next;
-  logic        [         AddrW-1:0] stride_next;
   logic        [        LinesW-1:0] lines_last_q;
+  logic                             settings_clk;
   logic        [        StoreW-1:0] frames_last_q;
   logic                             contig_q;
 
@@ -93,6 +90,8 @@ module etn_playback
   logic        [         AddrW-1:0] span_q;
   logic        [         AddrW-1:0] iaddr_q;
   logic        [        LinesW-1:0] ileft_q;
+  logic                             left_load;
+  logic                             left_clk;
   logic                             a_shift;
   logic                             a_pass;
   logic                             b_stride;
@@ -102,16 +101,10 @@ module etn_playback
   logic        [         AddrW-1:0] add_a;
   logic        [         AddrW-1:0] add_b;
   logic        [         AddrW-1:0] add_sum;
-  logic        [         AddrW-1:0] add_half;
-  logic        [            LowW:0] carry_low;
-  logic        [    AddrW-LowW-1:0] carry_zero;
-  logic        [    AddrW-LowW-1:0] carry_one;
   logic                             walk_step;
-  logic                             walk_keep;
   logic                             span_load;
-  logic                             span_keep;
-  logic        [         AddrW-1:0] iaddr_next;
-  logic        [         AddrW-1:0] span_next;
+  logic                             position_clk;
+  logic                             span_clk;
 
   // group of the next read
   logic        [        GroupW-1:0] group_lines;
@@ -138,10 +131,9 @@ module etn_playback
   logic                             ar_held_q;
   logic                             ar_show;
   logic        [         AddrW-1:0] ar_addr_q;
-  logic        [         AddrW-1:0] ar_addr_next;
-  logic                             ar_keep;
-  logic        [   AddrW-PageW-1:0] page_carry;
   logic        [          LenW-1:0] ar_len_q;
+  logic                             request_load;
+  logic                             request_clk;
   logic                             tail_q;
   logic        [        BurstW-1:0] page_room;
 
@@ -177,29 +169,14 @@ module etn_playback
   logic                             src_q;
   logic                             first_frame_q;
   logic        [        LinesW-1:0] taken_q;
+  logic                             taken_step;
+  logic                             taken_clk;
   logic                             take_first;
   logic                             take_last;
   logic                             take_done_q;
-  logic                             frame_bump;
-  logic                             frame_keep;
-  logic        [              31:0] frame_carry;
   logic                             miss;
-
-  // Line counts add and subtract as ripples of gates. The generic mapping
-  // builds prefix trees of about twice the cells, and the paths have slack.
-  function automatic logic [LinesW-1:0] lines_minus(input logic [LinesW-1:0] value,
-                                                    input logic [GroupW-1:0] lines);
-    logic [LinesW-1:0] result;
-    logic              borrow;
-    logic              bit_in;
-    borrow = 1'b0;
-    for (int i = 0; i < LinesW; i++) begin
-      bit_in    = (i < GroupW) ? lines[i] : 1'b0;
-      result[i] = value[i] ^ bit_in ^ borrow;
-      borrow    = (!value[i] && (bit_in || borrow)) || (bit_in && borrow);
-    end
-    return result;
-  endfunction
+  logic                             frame_load;
+  logic                             frame_clk;
 
   // ===========================================================================
   // Enable, disable and drain
@@ -226,34 +203,19 @@ module etn_playback
     end
   end
 
-  // Held registers below take one AND-OR cell a bit to load or hold. The
-  // library has no enable flop, and the generic mapping took about two.
-  assign keep_settings = !enable;
+  // Held settings
+  etn_clock_gate u_settings_gate (
+      .clk (clk),
+      .en  (enable),
+      .gclk(settings_clk)
+  );
 
-  for (genvar i = 0; i < AddrW; i++) begin : g_setting
-    etn_and_or3 u_base (
-        .term_a({enable, csr.play_base[i+4], 1'b1}),
-        .term_b({keep_settings, base_q[i], 1'b1}),
-        .term_c(3'b000),
-        .out   (base_next[i])
-    );
-
-    etn_and_or3 u_stride (
-        .term_a({enable, csr.play_stride[i+4], 1'b1}),
-        .term_b({keep_settings, stride_q[i], 1'b1}),
-        .term_c(3'b000),
-        .out   (stride_next[i])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    base_q   <= base_next;
-    stride_q <= stride_next;
-    if (enable) begin
-      lines_last_q  <= csr.play_lines - 1'b1;
-      frames_last_q <= StoreW'(csr.play_frames - 1'b1);
-      contig_q      <= (csr.play_stride[AXI_ADDR_W-1:4] == AddrW'(BEATS));
-    end
+  always_ff @(posedge settings_clk) begin
+    base_q        <= csr.play_base[AXI_ADDR_W-1:4];
+    stride_q      <= csr.play_stride[AXI_ADDR_W-1:4];
+    lines_last_q  <= csr.play_lines - 1'b1;
+    frames_last_q <= StoreW'(csr.play_frames - 1'b1);
+    contig_q      <= (csr.play_stride[AXI_ADDR_W-1:4] == AddrW'(BEATS));
   end
 
   // ===========================================================================
@@ -278,67 +240,10 @@ module etn_playback
   assign add_b = ({AddrW{b_stride}} & stride_q) | ({AddrW{b_span}} & span_q) |
       ({AddrW{b_base}} & base_q) | ({AddrW{b_beats}} & AddrW'(grp_beats));
 
-  // Carry select: each half ripples through placed majority cells, the upper
-  // half once for each carry in. One ripple of all bits is too slow, and the
-  // generic mapping builds a prefix tree of about three times the cells.
-  assign add_half = add_a ^ add_b;
-  assign carry_low[0] = 1'b0;
-  assign carry_zero[0] = 1'b0;
-  assign carry_one[0] = 1'b1;
-
-  for (genvar i = 0; i < LowW; i++) begin : g_add_low
-    assign add_sum[i] = add_half[i] ^ carry_low[i];
-
-    etn_and_or3 u_carry (
-        .term_a({add_a[i], add_b[i], 1'b1}),
-        .term_b({add_a[i], carry_low[i], 1'b1}),
-        .term_c({add_b[i], carry_low[i], 1'b1}),
-        .out   (carry_low[i+1])
-    );
-  end
-
-  for (genvar i = LowW; i < AddrW; i++) begin : g_add_high
-    localparam int H = i - LowW;
-
-    assign add_sum[i] = carry_low[LowW] ? add_half[i] ^ carry_one[H] : add_half[i] ^ carry_zero[H];
-
-    if (H < AddrW - LowW - 1) begin : g_carry
-      etn_and_or3 u_zero (
-          .term_a({add_a[i], add_b[i], 1'b1}),
-          .term_b({add_a[i], carry_zero[H], 1'b1}),
-          .term_c({add_b[i], carry_zero[H], 1'b1}),
-          .out   (carry_zero[H+1])
-      );
-
-      etn_and_or3 u_one (
-          .term_a({add_a[i], add_b[i], 1'b1}),
-          .term_b({add_a[i], carry_one[H], 1'b1}),
-          .term_c({add_b[i], carry_one[H], 1'b1}),
-          .out   (carry_one[H+1])
-      );
-    end
-  end
+  assign add_sum = add_a + add_b;
 
   assign walk_step = (walk_q != WS_IDLE && walk_q != WS_WALK) || advance;
-  assign walk_keep = !walk_step;
   assign span_load = (walk_q == WS_SPAN_END);
-  assign span_keep = !span_load;
-
-  for (genvar i = 0; i < AddrW; i++) begin : g_position
-    etn_and_or3 u_iaddr (
-        .term_a({walk_step, add_sum[i], 1'b1}),
-        .term_b({walk_keep, iaddr_q[i], 1'b1}),
-        .term_c(3'b000),
-        .out   (iaddr_next[i])
-    );
-
-    etn_and_or3 u_span (
-        .term_a({span_load, add_sum[i], 1'b1}),
-        .term_b({span_keep, span_q[i], 1'b1}),
-        .term_c(3'b000),
-        .out   (span_next[i])
-    );
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || (state_q == PS_ACTIVE && !csr.play_en)) begin
@@ -357,10 +262,39 @@ module etn_playback
     end
   end
 
-  always_ff @(posedge clk) begin
-    iaddr_q <= iaddr_next;
-    span_q  <= span_next;
+  // Position and span registers
+  etn_clock_gate u_position_gate (
+      .clk (clk),
+      .en  (walk_step),
+      .gclk(position_clk)
+  );
 
+  etn_clock_gate u_span_gate (
+      .clk (clk),
+      .en  (span_load),
+      .gclk(span_clk)
+  );
+
+  always_ff @(posedge position_clk) iaddr_q <= add_sum;
+
+  always_ff @(posedge span_clk) span_q <= add_sum;
+
+  // Lines of the frame left after the current group
+  assign left_load = !enable &&
+      ((walk_q == WS_BASE) || (walk_q == WS_WALK && advance && !grp_last_q));
+
+  etn_clock_gate u_left_gate (
+      .clk (clk),
+      .en  (left_load),
+      .gclk(left_clk)
+  );
+
+  always_ff @(posedge left_clk) begin
+    if (walk_q == WS_BASE) ileft_q <= lines_last_q;
+    else ileft_q <= ileft_q - LinesW'(grp_lines_q);
+  end
+
+  always_ff @(posedge clk) begin
     if (enable) begin
       step_q  <= '1;
       first_q <= 1'b1;
@@ -381,17 +315,12 @@ module etn_playback
           step_q  <= step_q - 1'b1;
           first_q <= 1'b0;
         end
-        WS_BASE: ileft_q <= lines_last_q;
         WS_WALK:
-        if (advance) begin
-          if (grp_last_q) begin
-            ring_q  <= ring_next;
-            store_q <= store_pick;
-            step_q  <= StoreSteps;
-            first_q <= 1'b1;
-          end else begin
-            ileft_q <= lines_minus(ileft_q, grp_lines_q);
-          end
+        if (advance && grp_last_q) begin
+          ring_q  <= ring_next;
+          store_q <= store_pick;
+          step_q  <= StoreSteps;
+          first_q <= 1'b1;
         end
         default: ;
       endcase
@@ -450,8 +379,9 @@ module etn_playback
   assign advance = issue || skip;
   assign issue_tail = live && tail_q && !ar_valid_q && room;
 
-  // A request raised in the cycle PLAY_EN clears is withdrawn before the port
-  // sees it. Once shown, a request stays until it is accepted.
+  // Once PLAY_EN is clear, a request that the port has not put on the pins is
+  // withdrawn. One already on the pins stays until it is accepted, as AXI4
+  // requires.
   assign ar_show = ar_valid_q && (csr.play_en || ar_held_q);
 
   always_ff @(posedge clk) begin
@@ -460,7 +390,7 @@ module etn_playback
       ar_held_q  <= 1'b0;
       tail_q     <= 1'b0;
     end else begin
-      ar_held_q <= ar_show && !axi.arready;
+      ar_held_q <= axi.arshown && !axi.arready;
       if (enable) begin
         tail_q <= 1'b0;
       end else if (issue) begin
@@ -475,45 +405,24 @@ module etn_playback
     end
   end
 
-  // The tail of a split line starts at the next page
-  assign ar_keep = !issue && !issue_tail;
-  assign page_carry[0] = 1'b1;
+  // The tail of a split line starts at the next page and holds the beats of
+  // the line beyond its offset in the last 16-beat block.
+  assign request_load = issue || issue_tail;
 
-  for (genvar i = 0; i < AddrW; i++) begin : g_ar_addr
-    if (i < PageW) begin : g_offset
-      etn_and_or3 u_bit (
-          .term_a({issue, iaddr_q[i], 1'b1}),
-          .term_b({ar_keep, ar_addr_q[i], 1'b1}),
-          .term_c(3'b000),
-          .out   (ar_addr_next[i])
-      );
-    end else begin : g_page
-      localparam int P = i - PageW;
+  etn_clock_gate u_request_gate (
+      .clk (clk),
+      .en  (request_load),
+      .gclk(request_clk)
+  );
 
-      if (P < AddrW - PageW - 1) begin : g_carry
-        etn_and_or3 u_carry (
-            .term_a({page_carry[P], ar_addr_q[i], 1'b1}),
-            .term_b(3'b000),
-            .term_c(3'b000),
-            .out   (page_carry[P+1])
-        );
-      end
-
-      etn_and_or3 u_bit (
-          .term_a({issue, iaddr_q[i], 1'b1}),
-          .term_b({ar_keep, ar_addr_q[i], 1'b1}),
-          .term_c({issue_tail, ar_addr_q[i] ^ page_carry[P], 1'b1}),
-          .out   (ar_addr_next[i])
-      );
+  always_ff @(posedge request_clk) begin
+    if (issue) begin
+      ar_addr_q <= iaddr_q;
+      ar_len_q  <= grp_len_q;
+    end else begin
+      ar_addr_q <= {ar_addr_q[AddrW-1:PageW] + 1'b1, PageW'(0)};
+      ar_len_q  <= ar_addr_q[LenW-1:0] + LenW'(BEATS - 1);
     end
-  end
-
-  // The head of a split line ends at the page, so the tail holds the beats
-  // of the line beyond its offset in the last 16-beat block.
-  always_ff @(posedge clk) begin
-    ar_addr_q <= ar_addr_next;
-    if (issue) ar_len_q <= grp_len_q;
-    else if (issue_tail) ar_len_q <= ar_addr_q[LenW-1:0] + LenW'(BEATS - 1);
   end
 
   assign axi.arvalid = ar_show;
@@ -576,21 +485,11 @@ module etn_playback
   assign line_start = beat_in && (abeat_q == '0);
 
   for (genvar s = 0; s < PLAY_BUF_LINES; s++) begin : g_err
-    logic hit;
-    logic keep;
-    logic next;
-
-    assign hit  = beat_in && (aslot_q == SlotW'(s));
-    assign keep = !(line_start && aslot_q == SlotW'(s));
-
-    etn_and_or3 u_flag (
-        .term_a({hit, beat_err, 1'b1}),
-        .term_b({keep, line_err_q[s], 1'b1}),
-        .term_c(3'b000),
-        .out   (next)
-    );
-
-    always_ff @(posedge clk) line_err_q[s] <= next;
+    always_ff @(posedge clk) begin
+      if (beat_in && aslot_q == SlotW'(s)) begin
+        line_err_q[s] <= beat_err || (line_err_q[s] && !line_start);
+      end
+    end
   end
 
   // ===========================================================================
@@ -678,14 +577,22 @@ module etn_playback
   assign take_first = (taken_q == '0);
   assign take_last  = (taken_q == lines_last_q);
 
+  assign taken_step = enable || take_q;
+
+  etn_clock_gate u_taken_gate (
+      .clk (clk),
+      .en  (taken_step),
+      .gclk(taken_clk)
+  );
+
+  always_ff @(posedge taken_clk) begin
+    if (enable || take_done_q) taken_q <= '0;
+    else taken_q <= taken_q + 1'b1;
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n || enable) begin
-      taken_q       <= '0;
-      first_frame_q <= 1'b1;
-    end else begin
-      if (take_q) taken_q <= take_done_q ? '0 : taken_q + 1'b1;
-      if (csr.play_done) first_frame_q <= 1'b0;
-    end
+    if (!rst_n || enable) first_frame_q <= 1'b1;
+    else if (csr.play_done) first_frame_q <= 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -694,37 +601,28 @@ module etn_playback
       csr.play_done  <= 1'b0;
       csr.play_miss  <= 1'b0;
       csr.play_err   <= 1'b0;
-      take_done_q    <= 1'b0;
     end else begin
       csr.play_start <= play.take && take_first;
       csr.play_done  <= play.take && take_last;
       csr.play_miss  <= miss;
       csr.play_err   <= miss || (axi.rvalid && beat_err);
-      take_done_q    <= take_last;
     end
   end
 
-  // PLAY_FRAME counts finished frames from 0 after each enable. The carry is
-  // left to the generic mapping, because a ripple of 32 cells is too slow.
-  assign frame_bump = rst_n && csr.play_done && !first_frame_q;
-  assign frame_keep = rst_n && !csr.play_done;
-  assign frame_carry[0] = 1'b1;
+  always_ff @(posedge clk) take_done_q <= take_last;
 
-  for (genvar i = 0; i < 32; i++) begin : g_frame
-    logic next;
+  // PLAY_FRAME counts finished frames from 0 after each enable
+  assign frame_load = !rst_n || csr.play_done;
 
-    if (i > 0) begin : g_carry
-      assign frame_carry[i] = &csr.play_frame[i-1:0];
-    end
+  etn_clock_gate u_frame_gate (
+      .clk (clk),
+      .en  (frame_load),
+      .gclk(frame_clk)
+  );
 
-    etn_and_or3 u_bit (
-        .term_a({frame_bump, csr.play_frame[i] ^ frame_carry[i], 1'b1}),
-        .term_b({frame_keep, csr.play_frame[i], 1'b1}),
-        .term_c(3'b000),
-        .out   (next)
-    );
-
-    always_ff @(posedge clk) csr.play_frame[i] <= next;
+  always_ff @(posedge frame_clk) begin
+    if (!rst_n || first_frame_q) csr.play_frame <= '0;
+    else csr.play_frame <= csr.play_frame + 1'b1;
   end
 
   assign csr.play_src  = play.start ? play.source : src_q;
