@@ -5,13 +5,15 @@
 module etn_bin_lane_sva
   import etn_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic [CUT_STEPS-1:0] step_read,
-    input logic [   FEAT_W-1:0] feature,
-    input logic [    BIN_W-1:0] bin,
-    input logic [CUT_STEPS-1:0] decision,
-    input logic [   FEAT_W-1:0] last_value
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [CUT_STEPS-1:0]             step_read,
+    input logic [   FEAT_W-1:0]             feature,
+    input logic [    BIN_W-1:0]             bin,
+    input logic [CUT_STEPS-1:0]             decision,
+    input logic [CUT_STEPS-1:0][FEAT_W-1:0] value,
+    input logic [CUT_STEPS-1:0][ CUT_W-1:0] cut,
+    input logic [   FEAT_W-1:0]             last_value
 );
 
   localparam int Last = CUT_STEPS - 1;
@@ -59,6 +61,13 @@ module etn_bin_lane_sva
   a_bin_known :
   assert property (@(posedge clk) disable iff (!rst_n) last_live_q |-> !$isunknown(bin));
 
+  // Ties go left at every step, so a feature equal to c[k] gets a bin of at
+  // most k.
+  for (genvar j = 0; j < CUT_STEPS; j++) begin : g_tie
+    a_tie_left :
+    assert property (@(posedge clk) disable iff (!rst_n) value[j] == cut[j] |-> !decision[j]);
+  end
+
 endmodule : etn_bin_lane_sva
 
 // The lane has no reset of its own, so the checker takes the binning reset
@@ -76,6 +85,24 @@ bind etn_bin_lane etn_bin_lane_sva u_etn_bin_lane_sva (
       g_step[2].decision,
       g_step[1].decision,
       g_step[0].decision
+    }),
+    .value({
+      g_step[6].value,
+      g_step[5].value,
+      g_step[4].value,
+      g_step[3].value,
+      g_step[2].value,
+      g_step[1].value,
+      g_step[0].value
+    }),
+    .cut({
+      g_step[6].cut,
+      g_step[5].cut,
+      g_step[4].cut,
+      g_step[3].cut,
+      g_step[2].cut,
+      g_step[1].cut,
+      g_step[0].cut
     }),
     .last_value(g_step[6].value)
 );

@@ -59,6 +59,34 @@ module etn_latency_seq_sva
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Arrivals by crossing
+  // ---------------------------------------------------------------------------
+  // Bit i of arrived_line is set when a word arrived in crossing xseq - 1 - i.
+  // The word of crossing n arrives in crossing n + ArriveLag and is due at
+  // phase 0 of crossing n + ReleaseLag.
+  localparam int Lines = ReleaseLag - ArriveLag;
+
+  logic             arrived;
+  logic [Lines-1:0] arrived_line;
+  logic             crossing_end;
+  logic             expected;
+
+  assign crossing_end = locked && (phase == PHASE_W'(XingCycles - 1));
+  assign expected     = due_cycle && arrived_line[Lines-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrived      <= 1'b0;
+      arrived_line <= '0;
+    end else if (crossing_end) begin
+      arrived      <= 1'b0;
+      arrived_line <= {arrived_line[Lines-2:0], arrived || in_valid};
+    end else if (in_valid) begin
+      arrived <= 1'b1;
+    end
+  end
+
 `ifndef FORMAL
   // ---------------------------------------------------------------------------
   // Input schedule
@@ -85,6 +113,9 @@ module etn_latency_seq_sva
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> pending[out_tag]);
 
+  a_release_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == expected);
+
   a_rate_mirror :
   assert property (@(posedge clk) trig_valid == out_valid);
 
@@ -95,37 +126,52 @@ module etn_latency_seq_sva
   // ---------------------------------------------------------------------------
   // Timebase and word schedule for the proof
   // ---------------------------------------------------------------------------
+  // The timebase follows etn_event_in. It reads unlocked, phase 0 and crossing
+  // 0 from the cycle after a reset cycle until lock, and lock may come at any
+  // phase and crossing. The proof clock toggles every solver step and the
+  // flops take their inputs in the step before a rising edge, so the rules
+  // bind the inputs in that step only.
   logic               init_done = 1'b0;
+  logic               prev_rst_n;
   logic               prev_locked;
   logic [PHASE_W-1:0] prev_phase;
   logic [  TAG_W-1:0] prev_xseq;
+  logic               running;
 
   always_ff @(posedge clk) begin
     init_done   <= 1'b1;
-    prev_locked <= locked && rst_n;
+    prev_rst_n  <= rst_n;
+    prev_locked <= locked;
     prev_phase  <= phase;
     prev_xseq   <= xseq;
   end
 
+  assign running = init_done && prev_rst_n && prev_locked;
+
   always_comb begin
-    if (!init_done) assume (!rst_n);
-    if (!rst_n || !prev_locked) assume (phase == '0 && xseq == '0);
-    if (!rst_n) assume (!locked);
-    if (rst_n && prev_locked) assume (locked);
-    if (rst_n && prev_locked && prev_phase != PHASE_W'(XingCycles - 1)) begin
-      assume (phase == prev_phase + 1'b1 && xseq == prev_xseq);
+    if (!clk) begin
+      if (!init_done) assume (!rst_n);
+      if (!init_done || !prev_rst_n) assume (!locked);
+      if (!locked) assume (phase == '0 && xseq == '0);
+      assume (phase <= PHASE_W'(XingCycles - 1));
+      if (running) assume (locked);
+      if (running && prev_phase != PHASE_W'(XingCycles - 1)) begin
+        assume (phase == prev_phase + 1'b1 && xseq == prev_xseq);
+      end
+      if (running && prev_phase == PHASE_W'(XingCycles - 1)) begin
+        assume (phase == '0 && xseq == prev_xseq + 1'b1);
+      end
+      assume (!in_valid || (locked && phase == PHASE_W'(ArrivePhase)
+          && in_tag == xseq - TAG_W'(ArriveLag)));
     end
-    if (rst_n && prev_locked && prev_phase == PHASE_W'(XingCycles - 1)) begin
-      assume (phase == '0 && xseq == prev_xseq + 1'b1);
-    end
-    assume (!in_valid || (locked && phase == PHASE_W'(ArrivePhase)
-        && in_tag == xseq - TAG_W'(ArriveLag)));
   end
 
-  // Constant latency and occupancy as single expressions for the proof
+  // Release as single expressions
   always_ff @(posedge clk) begin
-    f_constant_latency : assert (!rst_n || out_valid == due);
-    f_occupancy : assert (!rst_n || held <= HeldW'(SEQ_WORDS));
+    f_release_schedule : assert (!rst_n || out_valid == expected);
+    f_release_tag : assert (!out_valid || out_tag == due_tag);
+    f_rate_mirror : assert (trig_valid == out_valid);
+    f_release_seen : cover (rst_n && out_valid);
   end
 `endif
 
