@@ -18,10 +18,12 @@ module etn_playback_sva
     input logic play_err,
     input logic enable,
     input logic live,
+    input logic active,
 
     // read port
     input logic                  arvalid,
     input logic                  arready,
+    input logic                  arshown,
     input logic [AXI_ADDR_W-1:0] araddr,
     input logic [ AXI_LEN_W-1:0] arlen,
     input logic                  rvalid,
@@ -120,9 +122,46 @@ module etn_playback_sva
     end
   end
 
+  // Lines issued and not yet arrived while active, since the enable
+  int   lines_out;
+  int   arrive_beat;
+  logic line_arrives;
+  logic miss_q;
+
+  assign line_arrives = rvalid && active && (arrive_beat == BEATS - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || enable) begin
+      lines_out   <= 0;
+      arrive_beat <= 0;
+    end else begin
+      lines_out <= lines_out + (issue ? int'(issue_lines) : 0) - int'(line_arrives);
+      if (rvalid && active) arrive_beat <= (arrive_beat == BEATS - 1) ? 0 : arrive_beat + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) miss_q <= 1'b0;
+    else miss_q <= take && !line_ok;
+  end
+
+  // Reserved lines are buffered or still in flight, and owed lines in flight
+  logic lines_held;
+  logic owed_in_flight;
+
+  assign lines_held = !active || int'(reserved) - int'(buffered) == lines_out;
+  assign owed_in_flight = !active || int'(owed) <= lines_out;
+
+`ifndef FORMAL
   // ---------------------------------------------------------------------------
   // Buffer occupancy and reservation
   // ---------------------------------------------------------------------------
+  a_lines_held :
+  assert property (@(posedge clk) disable iff (!rst_n) lines_held);
+
+  a_owed_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_in_flight);
+
   a_reserved_max :
   assert property (@(posedge clk) disable iff (!rst_n) reserved <= 6'(PLAY_BUF_LINES));
 
@@ -218,13 +257,13 @@ module etn_playback_sva
   assert property (@(posedge clk) disable iff (!rst_n) play_miss |-> play_err);
 
   a_miss_take :
-  assert property (@(posedge clk) disable iff (!rst_n) play_miss |-> $past(take && !line_ok));
+  assert property (@(posedge clk) disable iff (!rst_n) play_miss == miss_q);
 
   // ---------------------------------------------------------------------------
   // Read requests
   // ---------------------------------------------------------------------------
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready && arshown |=> arvalid && $stable(
       araddr
   ) && $stable(
       arlen
@@ -247,6 +286,42 @@ module etn_playback_sva
 
   a_ar_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> araddr[3:0] == 4'd0);
+`endif
+
+  // ---------------------------------------------------------------------------
+  // One-expression forms for Yosys
+  // ---------------------------------------------------------------------------
+  f_reserved_max :
+  assert property (@(posedge clk) !rst_n || reserved <= 6'(PLAY_BUF_LINES));
+
+  f_buffered_reserved :
+  assert property (@(posedge clk) !rst_n || buffered + owed <= reserved);
+
+  f_owed_or_buffered :
+  assert property (@(posedge clk) !rst_n || owed == '0 || buffered == '0);
+
+  f_lines_held :
+  assert property (@(posedge clk) !rst_n || lines_held);
+
+  f_owed_in_flight :
+  assert property (@(posedge clk) !rst_n || owed_in_flight);
+
+  f_debt :
+  assert property (@(posedge clk) !rst_n || debt == '0 || (buffered == '0 && reserved == owed));
+
+  f_debt_bound :
+  assert property (@(posedge clk) !rst_n || debt != '1);
+
+  f_miss_take :
+  assert property (@(posedge clk) !rst_n || play_miss == miss_q);
+
+  f_beat_window :
+  assert property (@(posedge clk) !rst_n || !beat_valid ||
+      (beats_due > 0 && since_take >= 2 && since_take < CrossingCycles && int'(beat) == next_beat));
+
+  f_beats_done :
+  assert property (@(posedge clk) !rst_n || since_take != CrossingCycles - 1 ||
+      beats_due == int'(beat_valid));
 
 endmodule : etn_playback_sva
 
@@ -262,8 +337,10 @@ bind etn_playback etn_playback_sva #(
     .play_err   (csr.play_err),
     .enable     (enable),
     .live       (live),
+    .active     (state_q == PS_ACTIVE),
     .arvalid    (axi.arvalid),
     .arready    (axi.arready),
+    .arshown    (axi.arshown),
     .araddr     (axi.araddr),
     .arlen      (axi.arlen),
     .rvalid     (axi.rvalid),

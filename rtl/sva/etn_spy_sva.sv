@@ -45,9 +45,16 @@ module etn_spy_sva
 
   localparam int BEATS = beats_of(FEATURES);
   localparam int LineBeats = BEATS + 1;
+  // Proofs run short traces, so the trackers are cut down there and their
+  // fill is proved to stay in range.
+`ifdef FORMAL
+  localparam int Lines = 32;
+  localparam int Written = 16;
+`else
   localparam int Lines = SPY_BUF_BEATS;
-  localparam int LinesW = $clog2(Lines);
   localparam int Written = 128;
+`endif
+  localparam int LinesW = $clog2(Lines);
   localparam int WrittenW = $clog2(Written);
   localparam int CountW = 16;
 
@@ -193,6 +200,77 @@ module etn_spy_sva
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Write requests held from the last cycle
+  // ---------------------------------------------------------------------------
+  logic                            aw_wait_q;
+  logic                            w_wait_q;
+  logic [AXI_ADDR_W+AXI_LEN_W-1:0] aw_payload_q;
+  logic [          AXI_DATA_W+1:0] w_payload_q;
+  logic                            aw_kept;
+  logic                            w_kept;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_wait_q <= 1'b0;
+      w_wait_q  <= 1'b0;
+    end else begin
+      aw_wait_q <= awvalid && !awready;
+      w_wait_q  <= wvalid && !wready;
+    end
+    aw_payload_q <= {awaddr, awlen};
+    w_payload_q  <= {wdata, wlast, wline};
+  end
+
+  assign aw_kept = !aw_wait_q || (awvalid && {awaddr, awlen} == aw_payload_q);
+  assign w_kept  = !w_wait_q || (wvalid && {wdata, wlast, wline} == w_payload_q);
+
+  // ---------------------------------------------------------------------------
+  // Bursts paired in order, W before or after its AW
+  // ---------------------------------------------------------------------------
+  // One queue holds AWLEN of the AWs ahead while pair_ahead is positive and
+  // the beat count, less one, of the finished W bursts ahead while it is
+  // negative.
+  localparam int Pairs = 8;
+  localparam int PairsW = $clog2(Pairs);
+
+  logic [AXI_LEN_W-1:0] pair_len     [Pairs];
+  logic [   PairsW-1:0] pair_head;
+  int                   pair_ahead;
+  int                   pair_fill;
+  int                   write_beat;
+  logic                 w_end;
+  logic                 w_known;
+  logic [AXI_LEN_W-1:0] w_len;
+  logic                 aw_matches;
+  logic                 w_last_right;
+
+  assign w_end = w_hand && wlast;
+  assign pair_fill = (pair_ahead < 0) ? -pair_ahead : pair_ahead;
+  assign w_known = (pair_ahead > 0) || (pair_ahead == 0 && aw_hand);
+  assign w_len = (pair_ahead > 0) ? pair_len[pair_head] : awlen;
+  assign aw_matches = !aw_hand || pair_ahead > 0 ||
+      (pair_ahead < 0 ? awlen == pair_len[pair_head] : write_beat <= int'(awlen));
+  assign w_last_right = !w_hand || !w_known || (wlast == (write_beat == int'(w_len)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_head  <= '0;
+      pair_ahead <= 0;
+      write_beat <= 0;
+    end else begin
+      pair_ahead <= pair_ahead + int'(aw_hand) - int'(w_end);
+      if (aw_hand && (pair_ahead > 0 || (pair_ahead == 0 && !w_end))) begin
+        pair_len[pair_head+PairsW'(pair_fill)] <= awlen;
+      end
+      if (w_end && (pair_ahead < 0 || (pair_ahead == 0 && !aw_hand))) begin
+        pair_len[pair_head+PairsW'(pair_fill)] <= AXI_LEN_W'(write_beat);
+      end
+      if ((aw_hand && pair_ahead < 0) || (w_end && pair_ahead > 0)) pair_head <= pair_head + 1'b1;
+      if (w_hand) write_beat <= wlast ? 0 : write_beat + 1;
+    end
+  end
+
 `ifndef FORMAL
   // ---------------------------------------------------------------------------
   // Schedule the spy relies on
@@ -261,6 +339,18 @@ module etn_spy_sva
       {wdata, wlast, wline}
   ));
 
+  a_pairs_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_fill < Pairs);
+
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_hand && w_known |-> wlast == (write_beat == int'(w_len)));
+
+  a_aw_after_w :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_hand && pair_ahead <= 0 |-> (pair_ahead < 0 ?
+      awlen == pair_len[pair_head] : write_beat <= int'(awlen)));
+
   a_outstanding_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       outstanding >= 0 && outstanding <= SPY_MAX_BURSTS);
@@ -302,9 +392,33 @@ module etn_spy_sva
   ));
 `endif
 
-  // Frame content as one expression for Yosys
+  // ---------------------------------------------------------------------------
+  // One-expression forms for Yosys
+  // ---------------------------------------------------------------------------
   f_frame_lines :
   assert property (@(posedge clk) !rst_n || !status_beat || frame_ok);
+
+  f_desc_before_fill :
+  assert property (@(posedge clk) !rst_n || !line_done || described > filled);
+
+  f_tracked :
+  assert property (@(posedge clk) !rst_n ||
+      (line_fill >= 0 && line_fill < Lines && done_fill >= 0 && done_fill < Written));
+
+  f_aw_held :
+  assert property (@(posedge clk) !rst_n || aw_kept);
+
+  f_w_held :
+  assert property (@(posedge clk) !rst_n || w_kept);
+
+  f_w_last :
+  assert property (@(posedge clk) !rst_n || w_last_right);
+
+  f_aw_after_w :
+  assert property (@(posedge clk) !rst_n || aw_matches);
+
+  f_pairs_tracked :
+  assert property (@(posedge clk) !rst_n || pair_fill < Pairs);
 
 endmodule : etn_spy_sva
 
