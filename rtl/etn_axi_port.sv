@@ -49,30 +49,37 @@ module etn_axi_port
     output logic                  m_axi_rready
 );
 
-  localparam int AwSliceW = AXI_ADDR_W + AXI_LEN_W;
-  localparam int WSliceW = AXI_DATA_W + 2;
-  localparam int AheadW = $clog2(SPY_MAX_BURSTS + 1);
   localparam int OutstW = $clog2(AXI_MAX_OUTST + 1);
+  localparam int BeatAddrW = AXI_ADDR_W - $clog2(AXI_BEAT_B);
+  localparam int BurstLenW = $clog2(AXI_MAX_BEATS);
+  localparam int AwSliceW = BeatAddrW + BurstLenW;
   localparam int SliceDepth = 2;
   localparam int SliceCountW = $clog2(SliceDepth + 1);
+
+  localparam logic [OutstW-1:0] PlayLimit = OutstW'(AXI_MAX_OUTST - 1);
 
   // ---------------------------------------------------------------------------
   // Read arbitration
   // ---------------------------------------------------------------------------
   logic              room;
+  logic              play_capped;
   logic              pick_loader;
   logic              pick_play;
   logic              show_play;
   logic              ar_held;
   logic              held_play;
   logic              ar_done;
-  logic              play_next;
   logic [OutstW-1:0] outstanding;
+  logic [OutstW-1:0] play_outstanding;
   logic              r_done;
+  logic              r_play_done;
 
+  // Playback goes first, but never takes its sixteenth read from a waiting
+  // loader read, which therefore goes out after at most 15 playback reads.
   assign room = (outstanding != OutstW'(AXI_MAX_OUTST));
-  assign pick_loader = room && loader_rd.arvalid && (!play_rd.arvalid || !play_next);
-  assign pick_play = room && play_rd.arvalid && (!loader_rd.arvalid || play_next);
+  assign play_capped = loader_rd.arvalid && (play_outstanding == PlayLimit);
+  assign pick_play = room && play_rd.arvalid && !play_capped;
+  assign pick_loader = room && loader_rd.arvalid && !pick_play;
 
   // The source request drives the pins directly, so a read issued by the
   // loader before an error reaches the bus in the next cycle and none is left
@@ -98,51 +105,48 @@ module etn_axi_port
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ar_held     <= 1'b0;
-      held_play   <= 1'b0;
-      play_next   <= 1'b0;
-      outstanding <= '0;
+      ar_held          <= 1'b0;
+      held_play        <= 1'b0;
+      outstanding      <= '0;
+      play_outstanding <= '0;
     end else begin
-      ar_held   <= m_axi_arvalid && !m_axi_arready;
-      held_play <= show_play;
-      if (ar_done) play_next <= !show_play;
-      outstanding <= outstanding + OutstW'(ar_done) - OutstW'(r_done);
+      ar_held          <= m_axi_arvalid && !m_axi_arready;
+      held_play        <= show_play;
+      outstanding      <= outstanding + OutstW'(ar_done) - OutstW'(r_done);
+      play_outstanding <= play_outstanding + OutstW'(play_rd.arready) - OutstW'(r_play_done);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Read data routing
   // ---------------------------------------------------------------------------
-  logic                  r_valid;
-  logic [  AXI_ID_W-1:0] r_id;
+  logic                  r_loader;
+  logic                  r_play;
   logic [AXI_DATA_W-1:0] r_data;
   logic [           1:0] r_resp;
   logic                  r_last;
-  logic                  r_loader;
-  logic                  r_play;
 
   assign m_axi_rready = rst_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      r_valid <= 1'b0;
-      r_id    <= '0;
-      r_resp  <= '0;
-      r_last  <= 1'b0;
+      r_loader <= 1'b0;
+      r_play   <= 1'b0;
     end else begin
-      r_valid <= m_axi_rvalid;
-      r_id    <= m_axi_rid;
-      r_resp  <= m_axi_rresp;
-      r_last  <= m_axi_rlast;
+      r_loader <= m_axi_rvalid && (m_axi_rid == ID_LOADER);
+      r_play   <= m_axi_rvalid && (m_axi_rid == ID_PLAY);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (m_axi_rvalid) r_data <= m_axi_rdata;
+    if (m_axi_rvalid) begin
+      r_data <= m_axi_rdata;
+      r_resp <= m_axi_rresp;
+      r_last <= m_axi_rlast;
+    end
   end
 
-  assign r_loader = r_valid && (r_id == ID_LOADER);
-  assign r_play = r_valid && (r_id == ID_PLAY);
+  assign r_play_done = r_play && r_last;
   assign r_done = (r_loader || r_play) && r_last;
 
   assign loader_rd.rvalid = r_loader;
@@ -156,22 +160,21 @@ module etn_axi_port
   assign play_rd.rlast = r_last;
 
   // ---------------------------------------------------------------------------
-  // Spy write slices
+  // Write address queue
   // ---------------------------------------------------------------------------
+  // Two entries let the spy plan the next burst, and send its W beats, while
+  // the AW before it waits. A subordinate that takes AW only after the WLAST
+  // of its burst still sees back-to-back W bursts.
   logic                   aw_pop;
   logic [   AwSliceW-1:0] aw_head;
   logic                   aw_empty;
   logic                   aw_full;
-  logic                   w_pop;
-  logic [    WSliceW-1:0] w_head;
-  logic                   w_empty;
-  logic                   w_full;
-  logic                   w_line;
+  logic [  BeatAddrW-1:0] aw_addr;
+  logic [  BurstLenW-1:0] aw_len;
 
   // verilator lint_off UNUSEDSIGNAL
-  // Slice fill levels are not needed, full and empty are enough
+  // The fill level is not needed, full and empty are enough
   logic [SliceCountW-1:0] aw_count;
-  logic [SliceCountW-1:0] w_count;
   // verilator lint_on UNUSEDSIGNAL
 
   etn_fifo #(
@@ -181,7 +184,7 @@ module etn_axi_port
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (spy_wr.awvalid && !aw_full),
-      .push_data({spy_wr.awaddr, spy_wr.awlen}),
+      .push_data({spy_wr.awaddr[AXI_ADDR_W-1-:BeatAddrW], spy_wr.awlen[BurstLenW-1:0]}),
       .pop      (aw_pop),
       .pop_data (aw_head),
       .empty    (aw_empty),
@@ -189,87 +192,59 @@ module etn_axi_port
       .count    (aw_count)
   );
 
-  etn_fifo #(
-      .WIDTH(WSliceW),
-      .DEPTH(SliceDepth)
-  ) u_w_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (spy_wr.wvalid && !w_full),
-      .push_data({spy_wr.wdata, spy_wr.wlast, spy_wr.wline}),
-      .pop      (w_pop),
-      .pop_data (w_head),
-      .empty    (w_empty),
-      .full     (w_full),
-      .count    (w_count)
-  );
-
   assign spy_wr.awready = !aw_full;
-  assign spy_wr.wready = !w_full;
+  assign {aw_addr, aw_len} = aw_head;
+  assign aw_pop = m_axi_awvalid && m_axi_awready;
 
   assign m_axi_awvalid = rst_n && !aw_empty;
-  assign aw_pop = m_axi_awvalid && m_axi_awready;
   assign m_axi_awid = ID_SPY;
-  assign {m_axi_awaddr, m_axi_awlen} = aw_head;
+  assign m_axi_awaddr = {aw_addr, ($clog2(AXI_BEAT_B))'(0)};
+  assign m_axi_awlen = AXI_LEN_W'(aw_len);
   assign m_axi_awsize = AXI_SIZE_16B;
   assign m_axi_awburst = AXI_BURST_INCR;
   assign m_axi_awcache = AXI_CACHE_MOD;
   assign m_axi_awprot = 3'd0;
 
   // ---------------------------------------------------------------------------
-  // Write data after its address
+  // Write data
   // ---------------------------------------------------------------------------
-  logic [AheadW-1:0] aw_ahead;
-  logic [AheadW-1:0] aw_ahead_next;
-  logic              w_open;
+  // The spy's own output stage holds every W beat until WREADY, and a beat
+  // never waits for the AW of its burst.
+  logic w_line;
+  logic w_done;
 
-  // A W beat goes to the pins only once the AW of its burst was accepted in an
-  // earlier cycle. The gate is a flop, so WVALID does not wait on AWREADY
-  // combinationally.
-  assign aw_ahead_next = aw_ahead + AheadW'(aw_pop) - AheadW'(w_pop && m_axi_wlast);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_ahead <= '0;
-      w_open   <= 1'b0;
-    end else begin
-      aw_ahead <= aw_ahead_next;
-      w_open   <= (aw_ahead_next != '0);
-    end
-  end
-
-  assign m_axi_wvalid = rst_n && !w_empty && w_open;
-  assign w_pop = m_axi_wvalid && m_axi_wready;
-  assign {m_axi_wdata, m_axi_wlast, w_line} = w_head;
+  assign m_axi_wvalid = rst_n && spy_wr.wvalid;
+  assign m_axi_wdata = spy_wr.wdata;
+  assign m_axi_wlast = spy_wr.wlast;
   assign m_axi_wstrb = '1;
+  assign spy_wr.wready = m_axi_wready;
+
+  assign w_line = spy_wr.wline;
+  assign w_done = m_axi_wvalid && m_axi_wready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) spy_wr.wline_done <= 1'b0;
-    else spy_wr.wline_done <= w_pop && w_line;
+    else spy_wr.wline_done <= w_done && w_line;
   end
 
   // ---------------------------------------------------------------------------
   // Write response routing
   // ---------------------------------------------------------------------------
-  logic                b_valid;
-  logic [AXI_ID_W-1:0] b_id;
-  logic [         1:0] b_resp;
+  logic       b_spy;
+  logic [1:0] b_resp;
 
   assign m_axi_bready = rst_n;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      b_valid <= 1'b0;
-      b_id    <= '0;
-      b_resp  <= '0;
-    end else begin
-      b_valid <= m_axi_bvalid;
-      b_id    <= m_axi_bid;
-      b_resp  <= m_axi_bresp;
-    end
+    if (!rst_n) b_spy <= 1'b0;
+    else b_spy <= m_axi_bvalid && (m_axi_bid == ID_SPY);
   end
 
-  assign spy_wr.bvalid = b_valid && (b_id == ID_SPY);
+  always_ff @(posedge clk) begin
+    if (m_axi_bvalid) b_resp <= m_axi_bresp;
+  end
+
+  assign spy_wr.bvalid = b_spy;
   assign spy_wr.bresp  = b_resp;
 
 endmodule : etn_axi_port
