@@ -19,7 +19,6 @@ module etn_spy
 
   localparam int BufAddrW = $clog2(SPY_BUF_BEATS);
   localparam int BeatAddrW = AXI_ADDR_W - $clog2(AXI_BEAT_B);
-  localparam int HalfWords = SPY_BUF_BEATS / 2;
 
   logic                 line_done;
   logic                 buf_we;
@@ -27,7 +26,7 @@ module etn_spy
   logic [   WORD_W-1:0] buf_wdata;
   logic                 buf_re;
   logic [ BufAddrW-1:0] buf_raddr;
-  logic [   WORD_W-1:0] buf_rdata      [2];
+  logic [   WORD_W-1:0] buf_rdata;
   logic                 desc_we;
   logic [ BufAddrW-1:0] desc_slot;
   logic [BeatAddrW-1:0] desc_line_addr;
@@ -87,21 +86,18 @@ module etn_spy
   // ---------------------------------------------------------------------------
   // Line buffer
   // ---------------------------------------------------------------------------
-  // Two halves, so the read select joins the W data select in the writer
-  for (genvar h = 0; h < 2; h++) begin : g_buffer
-    etn_ram_1r1w #(
-        .WORDS(HalfWords),
-        .WIDTH(WORD_W)
-    ) u_buffer (
-        .clk  (clk),
-        .we   (buf_we && (buf_waddr[BufAddrW-1] == 1'(h))),
-        .waddr(buf_waddr[BufAddrW-2:0]),
-        .wdata(buf_wdata),
-        .re   (buf_re && (buf_raddr[BufAddrW-1] == 1'(h))),
-        .raddr(buf_raddr[BufAddrW-2:0]),
-        .rdata(buf_rdata[h])
-    );
-  end
+  etn_ram_1r1w #(
+      .WORDS(SPY_BUF_BEATS),
+      .WIDTH(WORD_W)
+  ) u_buffer (
+      .clk  (clk),
+      .we   (buf_we),
+      .waddr(buf_waddr),
+      .wdata(buf_wdata),
+      .re   (buf_re),
+      .raddr(buf_raddr),
+      .rdata(buf_rdata)
+  );
 
   // ---------------------------------------------------------------------------
   // Bursts, responses and frame status
@@ -124,8 +120,7 @@ module etn_spy
       .desc_trunc    (desc_trunc),
       .buf_re        (buf_re),
       .buf_raddr     (buf_raddr),
-      .buf_rdata_low (buf_rdata[0]),
-      .buf_rdata_high(buf_rdata[1]),
+      .buf_rdata     (buf_rdata),
       .axi           (axi),
       .frame_number  (csr.spy_frame),
       .busy          (writer_busy),

@@ -187,13 +187,12 @@ module etn_spy_capture
   logic [Pending-1:0] pend_full_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pend_admit_q <= '0;
-      pend_full_q  <= '0;
-    end else if (admit_cycle) begin
-      pend_admit_q[feat.tag[PendW-1:0]] <= admit;
-      pend_full_q[feat.tag[PendW-1:0]]  <= line_full;
-    end
+    if (!rst_n) pend_admit_q <= '0;
+    else if (admit_cycle) pend_admit_q[feat.tag[PendW-1:0]] <= admit;
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit_cycle) pend_full_q[feat.tag[PendW-1:0]] <= line_full;
   end
 
   // Feature beats
@@ -242,14 +241,7 @@ module etn_spy_capture
   assign buf_we    = fill || feat_we;
   assign buf_waddr = fill ? fill_addr : feat_addr;
 
-  for (genvar i = 0; i < WORD_W; i++) begin : g_wdata
-    etn_and_or3 u_bit (
-        .term_a({1'b1, fill, word.word[i]}),
-        .term_b({1'b1, !fill, feat.data[i]}),
-        .term_c(3'b000),
-        .out   (buf_wdata[i])
-    );
-  end
+  assign buf_wdata = fill ? word.word : feat.data;
 
   // ===========================================================================
   // Line addresses
@@ -316,36 +308,39 @@ module etn_spy_capture
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      line_addr_q   <= '0;
-      stride_q      <= '0;
-      product_q     <= '0;
       lines_shift_q <= '0;
       store_shift_q <= '0;
       stat_step_q   <= 1'b0;
-      stat_addr_q   <= '0;
     end else begin
       stat_step_q <= open_now;
 
       if (open_now) begin
-        line_addr_q   <= base;
-        stride_q      <= stride;
-        product_q     <= '0;
         lines_shift_q <= lines;
         store_shift_q <= {store, 1'b1};
-        stat_addr_q   <= stat_base;
-      end else begin
-        if (stat_step_q) stat_addr_q <= sum;
+      end else if (store_step) begin
+        store_shift_q <= store_shift_q << 1;
+      end else if (lines_step) begin
+        lines_shift_q <= lines_shift_q >> 1;
+      end
+    end
+  end
 
-        if (store_step) begin
-          product_q     <= sum;
-          store_shift_q <= store_shift_q << 1;
-        end else if (lines_step) begin
-          if (lines_shift_q[0]) line_addr_q <= sum;
-          product_q     <= product_q << 1;
-          lines_shift_q <= lines_shift_q >> 1;
-        end else if (desc_we) begin
-          line_addr_q <= sum;
-        end
+  always_ff @(posedge clk) begin
+    if (open_now) begin
+      line_addr_q <= base;
+      stride_q    <= stride;
+      product_q   <= '0;
+      stat_addr_q <= stat_base;
+    end else begin
+      if (stat_step_q) stat_addr_q <= sum;
+
+      if (store_step) begin
+        product_q <= sum;
+      end else if (lines_step) begin
+        if (lines_shift_q[0]) line_addr_q <= sum;
+        product_q <= product_q << 1;
+      end else if (desc_we) begin
+        line_addr_q <= sum;
       end
     end
   end

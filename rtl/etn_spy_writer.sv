@@ -27,11 +27,10 @@ module etn_spy_writer
     input logic                 desc_last,
     input logic                 desc_trunc,
 
-    // line buffer read port, one read data per half
+    // line buffer read port
     output logic                buf_re,
     output logic [BufAddrW-1:0] buf_raddr,
-    input  logic [  WORD_W-1:0] buf_rdata_low,
-    input  logic [  WORD_W-1:0] buf_rdata_high,
+    input  logic [  WORD_W-1:0] buf_rdata,
 
     etn_axi_wr_if.mgr axi,
 
@@ -47,7 +46,6 @@ module etn_spy_writer
   localparam int BurstBeatsW = $clog2(LineBeats + 1);
   localparam int PageBeats = AXI_PAGE_B / AXI_BEAT_B;
   localparam int PageBeatW = $clog2(PageBeats);
-  localparam int HalfWords = SPY_BUF_BEATS / 2;
   localparam int ReadyW = $clog2(SPY_BUF_BEATS + 1);
   localparam int OutstW = $clog2(SPY_MAX_BURSTS + 1);
   // Every frame spends at least a line burst and its status write of the
@@ -118,13 +116,10 @@ module etn_spy_writer
   // ===========================================================================
   // Descriptors and frame records
   // ===========================================================================
-  desc_t                     desc_wdata;
-  desc_t                     desc;
-  desc_t                     desc_half   [2];
-  logic                      desc_re;
-  logic                      desc_pick_q;
-  logic  [$bits(desc_t)-1:0] desc_bits;
-  logic  [     BufAddrW-1:0] plan_ptr_q;
+  desc_t                desc_wdata;
+  desc_t                desc;
+  logic                 desc_re;
+  logic  [BufAddrW-1:0] plan_ptr_q;
 
   assign desc_wdata = '{
           line_addr: desc_line_addr,
@@ -137,36 +132,18 @@ module etn_spy_writer
           trunc: desc_trunc
       };
 
-  // Two halves, selected with AND-OR cells
-  for (genvar h = 0; h < 2; h++) begin : g_desc
-    etn_ram_1r1w #(
-        .WORDS(HalfWords),
-        .WIDTH($bits(desc_t))
-    ) u_desc (
-        .clk  (clk),
-        .we   (desc_we && (desc_slot[BufAddrW-1] == 1'(h))),
-        .waddr(desc_slot[BufAddrW-2:0]),
-        .wdata(desc_wdata),
-        .re   (desc_re && (plan_ptr_q[BufAddrW-1] == 1'(h))),
-        .raddr(plan_ptr_q[BufAddrW-2:0]),
-        .rdata(desc_half[h])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (desc_re) desc_pick_q <= plan_ptr_q[BufAddrW-1];
-  end
-
-  for (genvar i = 0; i < $bits(desc_t); i++) begin : g_desc_bit
-    etn_and_or3 u_bit (
-        .term_a({1'b1, !desc_pick_q, desc_half[0][i]}),
-        .term_b({1'b1, desc_pick_q, desc_half[1][i]}),
-        .term_c(3'b000),
-        .out   (desc_bits[i])
-    );
-  end
-
-  assign desc = desc_t'(desc_bits);
+  etn_ram_1r1w #(
+      .WORDS(SPY_BUF_BEATS),
+      .WIDTH($bits(desc_t))
+  ) u_desc (
+      .clk  (clk),
+      .we   (desc_we),
+      .waddr(desc_slot),
+      .wdata(desc_wdata),
+      .re   (desc_re),
+      .raddr(plan_ptr_q),
+      .rdata(desc)
+  );
 
   logic                    head_we;
   logic        [SlotW-1:0] head_waddr;
@@ -229,15 +206,16 @@ module etn_spy_writer
   logic                     line_taken;
   logic                     answer_pop;
 
-  // The port slice registers AW, so a burst is offered only when the slice
-  // can take it
+  // The port queues AW, so a burst is offered only when the queue can take it
   assign status_due = (answer_ptr_q != status_ptr_q);
   assign slots_full = (alloc_ptr_q[SlotW-1:0] == free_ptr_q[SlotW-1:0])
       && (alloc_ptr_q[SlotW] != free_ptr_q[SlotW]);
   assign can_issue = axi.awready && (outstanding_q != OutstW'(SPY_MAX_BURSTS)) && !plan_full;
 
-  assign desc_re = (state_q == PL_IDLE) && !status_due && (ready_q != '0);
-  assign head_re = (state_q == PL_IDLE) && status_due;
+  // RAM read data lasts one cycle, so the entry the planner works on is read
+  // again in every cycle it waits.
+  assign desc_re = (state_q != PL_STATUS);
+  assign head_re = status_due;
   assign head_raddr = status_ptr_q[SlotW-1:0];
 
   // Line geometry from the descriptor on the RAM output
@@ -384,9 +362,9 @@ module etn_spy_writer
   );
 
   logic [   BufAddrW-1:0] read_ptr_q;
-  logic                   buf_pick_q;
   logic [BurstBeatsW-1:0] beat_q;
   logic [        SlotW:0] tail_ptr_q;
+  logic [        SlotW:0] free_next;
   logic [      Slots-1:0] werr_q;
 
   logic                   out_valid_q;
@@ -402,46 +380,47 @@ module etn_spy_writer
 
   logic                   hand;
   logic                   take;
+  logic                   take_line;
   logic                   burst_end;
-  logic                   status_taken;
 
-  // The RAM output holds its last read while re is low, so it stands as the W
-  // data stage and no copy of the beat is kept in flops.
   assign hand = out_valid_q && axi.wready;
   assign take = (!out_valid_q || axi.wready) && !plan_empty;
+  assign take_line = take && !plan_head.status;
   assign burst_end = plan_head.status || (beat_q == plan_head.beats - 1'b1);
   assign plan_pop = take && burst_end;
 
-  assign buf_re = take && !plan_head.status;
-  assign buf_raddr = read_ptr_q;
-  assign tail_re = take && plan_head.status;
-  assign tail_raddr = free_ptr_q[SlotW-1:0];
-  assign status_taken = tail_re;
+  // RAM read data lasts one cycle. A line beat is read again in every cycle
+  // it waits for WREADY, and the record of the oldest frame slot is read in
+  // every cycle, so the W data always comes from a read of the cycle before.
+  assign buf_re = take_line || (out_valid_q && !out_status_q);
+  assign buf_raddr = take_line ? read_ptr_q + 1'b1 : read_ptr_q;
 
+  // A frame slot is freed when its status beat leaves
+  assign free_next = free_ptr_q + (SlotW + 1)'(hand && out_status_q);
+  assign tail_re = (alloc_ptr_q != free_ptr_q);
+  assign tail_raddr = free_next[SlotW-1:0];
+
+  // The read pointer names the last beat read, so it starts one below 0
   always_ff @(posedge clk) begin
-    if (buf_re) buf_pick_q <= read_ptr_q[BufAddrW-1];
+    if (!rst_n) begin
+      read_ptr_q  <= '1;
+      beat_q      <= '0;
+      free_ptr_q  <= '0;
+      out_valid_q <= 1'b0;
+    end else begin
+      read_ptr_q <= buf_raddr;
+      free_ptr_q <= free_next;
+      if (take) begin
+        beat_q      <= burst_end ? '0 : beat_q + 1'b1;
+        out_valid_q <= 1'b1;
+      end else if (hand) begin
+        out_valid_q <= 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_ptr_q      <= '0;
-      beat_q          <= '0;
-      free_ptr_q      <= '0;
-      out_valid_q     <= 1'b0;
-      out_status_q    <= 1'b0;
-      out_last_q      <= 1'b0;
-      out_word_q      <= 1'b0;
-      out_frame_end_q <= 1'b0;
-      out_trunc_q     <= 1'b0;
-      out_restart_q   <= 1'b0;
-      out_parked_q    <= 1'b0;
-      out_scores_q    <= 1'b0;
-      out_werr_q      <= 1'b0;
-    end else if (take) begin
-      if (buf_re) read_ptr_q <= read_ptr_q + 1'b1;
-      if (status_taken) free_ptr_q <= free_ptr_q + 1'b1;
-      beat_q          <= burst_end ? '0 : beat_q + 1'b1;
-      out_valid_q     <= 1'b1;
+    if (take) begin
       out_status_q    <= plan_head.status;
       out_last_q      <= burst_end;
       out_word_q      <= !plan_head.status && plan_head.line_end && burst_end;
@@ -450,9 +429,7 @@ module etn_spy_writer
       out_restart_q   <= plan_head.restart;
       out_parked_q    <= plan_head.parked;
       out_scores_q    <= plan_head.scores;
-      out_werr_q      <= werr_q[free_ptr_q[SlotW-1:0]];
-    end else if (hand) begin
-      out_valid_q <= 1'b0;
+      out_werr_q      <= werr_q[free_next[SlotW-1:0]];
     end
   end
 
@@ -468,25 +445,25 @@ module etn_spy_writer
   logic [       OrbitW-1:0] word_orbit;
 
   assign word_hand = hand && out_word_q;
-  assign word_bx = buf_pick_q ? buf_rdata_high[WF_BX+:BX_W] : buf_rdata_low[WF_BX+:BX_W];
-  assign word_orbit = buf_pick_q ? buf_rdata_high[WF_ORBIT+:OrbitW]
-                                 : buf_rdata_low[WF_ORBIT+:OrbitW];
+  assign word_bx = buf_rdata[WF_BX+:BX_W];
+  assign word_orbit = buf_rdata[WF_ORBIT+:OrbitW];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fresh_q       <= 1'b1;
-      line_count_q  <= '0;
-      tail_ptr_q    <= '0;
-      first_bx_q    <= '0;
-      first_orbit_q <= '0;
+      fresh_q      <= 1'b1;
+      line_count_q <= '0;
+      tail_ptr_q   <= '0;
     end else if (word_hand) begin
       fresh_q      <= out_frame_end_q;
       line_count_q <= out_frame_end_q ? '0 : line_count_q + 1'b1;
       if (out_frame_end_q) tail_ptr_q <= tail_ptr_q + 1'b1;
-      if (fresh_q) begin
-        first_bx_q    <= word_bx;
-        first_orbit_q <= word_orbit;
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_hand && fresh_q) begin
+      first_bx_q    <= word_bx;
+      first_orbit_q <= word_orbit;
     end
   end
 
@@ -520,23 +497,12 @@ module etn_spy_writer
     status_word[STAT_PARKED]               = out_parked_q;
   end
 
-
   always_ff @(posedge clk) begin
     if (!rst_n) next_number_q <= '0;
     else if (hand && out_status_q) next_number_q <= status_number + 1'b1;
   end
 
-  // Line beat from either buffer half or the status record, one AND-OR cell a
-  // bit
-  for (genvar i = 0; i < WORD_W; i++) begin : g_wdata
-    etn_and_or3 u_bit (
-        .term_a({!out_status_q, !buf_pick_q, buf_rdata_low[i]}),
-        .term_b({!out_status_q, buf_pick_q, buf_rdata_high[i]}),
-        .term_c({1'b1, out_status_q, status_word[i]}),
-        .out   (axi.wdata[i])
-    );
-  end
-
+  assign axi.wdata  = out_status_q ? status_word : buf_rdata;
   assign axi.wvalid = out_valid_q;
   assign axi.wlast  = out_last_q;
   assign axi.wline  = !out_status_q;
@@ -544,9 +510,10 @@ module etn_spy_writer
   // ===========================================================================
   // Write responses
   // ===========================================================================
-  // The expected responses wait in a RAM. The entry at the head is read ahead,
-  // so it is on the RAM output when its response arrives, at least three
-  // cycles after the entry was written.
+  // The expected responses wait in a RAM that is read at the next head in
+  // every cycle. An entry is on the RAM output from the second cycle after its
+  // WLAST handshake, and its response reaches the spy no earlier, one cycle
+  // at the pins and one in the port.
   answer_t                answer_in;
   answer_t                answer;
   logic                   answer_push;
@@ -563,7 +530,7 @@ module etn_spy_writer
   assign answer_pop = axi.bvalid;
   assign write_error = axi.bresp[1];
   assign answer_rd_next = answer_rd_q + (AnswerW + 1)'(answer_pop);
-  assign answer_re = (answer_rd_next != answer_wr_q) && (answer_pop || !answer_ready_q);
+  assign answer_re = (answer_rd_next != answer_wr_q);
 
   etn_ram_1r1w #(
       .WORDS(SPY_MAX_BURSTS),
@@ -584,24 +551,24 @@ module etn_spy_writer
       answer_rd_q    <= '0;
       answer_ready_q <= 1'b0;
       answer_ptr_q   <= '0;
-      werr_q         <= '0;
       frame_q        <= '0;
       done_pulse     <= 1'b0;
       err_pulse      <= 1'b0;
     end else begin
       if (answer_push) answer_wr_q <= answer_wr_q + 1'b1;
       answer_rd_q    <= answer_rd_next;
-      answer_ready_q <= answer_re || (answer_ready_q && !answer_pop);
-
-      if (first_burst) werr_q[alloc_ptr_q[SlotW-1:0]] <= 1'b0;
-      if (answer_pop && !answer.status) begin
-        if (write_error) werr_q[answer_ptr_q[SlotW-1:0]] <= 1'b1;
-        if (answer.frame_end) answer_ptr_q <= answer_ptr_q + 1'b1;
-      end
+      answer_ready_q <= answer_re;
+      if (answer_pop && !answer.status && answer.frame_end) answer_ptr_q <= answer_ptr_q + 1'b1;
       if (answer_pop && answer.status) frame_q <= answer.number;
       done_pulse <= answer_pop && answer.status;
       err_pulse  <= answer_pop && write_error;
     end
+  end
+
+  // Write error flag of each frame slot, cleared when the slot is taken
+  always_ff @(posedge clk) begin
+    if (first_burst) werr_q[alloc_ptr_q[SlotW-1:0]] <= 1'b0;
+    if (answer_pop && !answer.status && write_error) werr_q[answer_ptr_q[SlotW-1:0]] <= 1'b1;
   end
 
   assign frame_number = frame_q;
