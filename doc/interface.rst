@@ -449,9 +449,26 @@ ignored. A write with both LOAD and ABORT set acts as ABORT only.
 Reads are INCR bursts of 1 to 16 beats of 16 bytes that never cross a 4 KB
 boundary or a line end. The loader uses ARID 0 and playback ARID 1. At most 16
 reads are outstanding in total, from the AR handshake to the beat with RLAST.
-Responses of one ID return in order. Requests of the two sources are
-arbitrated round-robin. The loader keeps up to 16 reads outstanding. Beats
-with an ID of no source are dropped.
+Responses of one ID return in order. Beats with an ID of no source are
+dropped. A request shown on the pins is held unchanged until ARREADY, and a
+source may withdraw a request that has not been shown.
+
+Playback requests take precedence over loader requests, with one exception.
+While a loader request waits and playback already has 15 reads outstanding,
+the next read goes to the loader. Each source issues a read only when it has
+room for every beat, and RREADY is always high, so every read completes and
+frees its place. A waiting loader read is therefore issued after at most 15
+playback reads, and a load finishes at any read latency, while playback can
+still keep the 15 reads that its strided budget needs (section 11.2). Without
+playback the loader keeps up to 16 reads outstanding.
+
+The loader uses the reads and read data cycles that playback leaves.
+Playback moves BEATS read beats per crossing, so a load beside it runs at the
+rest of the read data rate. With strided lines at 375 ns playback holds about
+15 reads, and a load then proceeds about one read at a time, one read latency
+per burst of up to 16 beats. Its beats then also delay playback read data,
+and playback at that latency has no margin for the delay, so most crossings
+during such a load are playmiss.
 
 The spy writes with AWID 2, INCR bursts of up to 16 beats with all byte strobes
 set, never crossing a 4 KB boundary.
@@ -687,11 +704,14 @@ SPY_LINES crossings later. The event path never waits on the spy.
 **Writes.** A line is written once its word beat is filled in, in line order,
 with AWID 2 and INCR bursts of 16-byte beats with every byte strobe set. A
 line that crosses a 4 KB boundary is split into two bursts there, and no
-burst holds beats of two lines. The W beats of a burst are presented only
-after its AW has been accepted, so the subordinate must accept AW without
-waiting for write data. Up to 32 bursts may
+burst holds beats of two lines. AW requests and W bursts leave in the same
+order. The W beats of a burst may be presented before, with or after its AW,
+and WLAST is set on beat AWLEN + 1. WVALID never waits for AWREADY, so the
+subordinate may wait for write data before it accepts AW. Up to 32 bursts may
 wait for their write response, which covers 400 ns of response latency at
-the full-capture rate.
+the full-capture rate. The spy's RAMs give read data only in the cycle after
+a read, so the buffer beat of a W beat that waits for WREADY is read again in
+every cycle it waits.
 
 **Frame end.** A frame is finished when the write responses of all its lines
 have returned. Its 16-byte status record is then written in a one-beat burst
@@ -782,9 +802,11 @@ frame number. Both are raised at most two cycles after the cycle 0 that takes
 the line.
 
 **Disable.** A write that clears PLAY_EN, accepted in cycle w, stops new
-reads from cycle w + 1. One request that is already waiting for the AXI4
-port, behind a loader read, can still be issued after that cycle, and its
-beats are drained like the others. The crossing whose cycle 0 is the first after w and every later
+reads from cycle w + 1. A read request that the port has not put on the AXI4
+pins in cycle w is withdrawn in cycle w + 1 and never issued. A request that
+is on the pins in cycle w and not accepted in that cycle stays on them until
+it is accepted, as AXI4 requires, and its beats are drained like the others.
+The crossing whose cycle 0 is the first after w and every later
 crossing come from the stream. Buffered lines are dropped, and every
 outstanding read is drained, with its beats accepted and dropped, before a
 new enable is taken.
@@ -804,5 +826,5 @@ equal to its line pitch, 16 x (BEATS + 1). The word beat is not read.
 While playback is the source, a spy frame that starts writes scores mode, so
 the AXI4 port moves BEATS read beats and one write beat per crossing. A frame
 that started in full mode before the switch stays in full mode to its end. A
-model load while playback runs shares the 16 outstanding reads with it
-round-robin. A reset abandons every frame, line and read of both units.
+model load while playback runs uses the reads that playback leaves, as
+section 9.3 gives. A reset abandons every frame, line and read of both units.
