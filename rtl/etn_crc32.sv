@@ -43,6 +43,7 @@ module etn_crc32
   logic [      31:0] state;
   logic [WORD_W-1:0] folded;
   logic [      31:0] next_state;
+  logic              state_clk;
 
   assign folded = {data[WORD_W-1:32], data[31:0] ^ state};
 
@@ -50,9 +51,15 @@ module etn_crc32
     for (int j = 0; j < 32; j++) next_state[j] = ^(folded & Masks[j]);
   end
 
-  always_ff @(posedge clk) begin
+  etn_clock_gate u_state_gate (
+      .clk (clk),
+      .en  (!rst_n || clear || enable),
+      .gclk(state_clk)
+  );
+
+  always_ff @(posedge state_clk) begin
     if (!rst_n || clear) state <= '1;
-    else if (enable) state <= next_state;
+    else state <= next_state;
   end
 
   assign crc = ~state;

@@ -77,6 +77,8 @@ module etn_model_loader
   logic         [          3:0] ar_len;
   logic                         ar_valid;
   logic                         ar_drop;
+  logic                         walk_clk;
+  logic                         request_clk;
 
   // word position
   img_section_e                 section;
@@ -84,9 +86,14 @@ module etn_model_loader
   logic                         group;
   logic         [    ROW_W-1:0] row;
   logic         [    ROW_W-1:0] block_last;
+  logic                         position_clk;
 
   // CRC
   logic         [         31:0] crc_value;
+  logic                         result_clk;
+
+  // row data
+  logic                         data_clk;
 
   // ---------------------------------------------------------------------------
   // Start and parameter check
@@ -148,7 +155,6 @@ module etn_model_loader
       length_match   <= 1'b0;
       csr.model_ok   <= 1'b0;
       csr.load_cause <= LC_NONE;
-      csr.model_crc  <= '0;
     end else begin
       if (start) begin
         csr.model_ok <= 1'b0;
@@ -182,9 +188,19 @@ module etn_model_loader
         finish_ok      <= 1'b0;
         csr.model_ok   <= done_ok;
         csr.load_cause <= done_ok ? LC_OK : (finish_ok ? LC_ABORT : first_cause);
-        csr.model_crc  <= crc_value;
       end
     end
+  end
+
+  etn_clock_gate u_result_gate (
+      .clk (clk),
+      .en  (!rst_n || finish),
+      .gclk(result_clk)
+  );
+
+  always_ff @(posedge result_clk) begin
+    if (!rst_n) csr.model_crc <= '0;
+    else csr.model_crc <= crc_value;
   end
 
   assign csr.load_busy = (state != LS_IDLE);
@@ -222,22 +238,23 @@ module etn_model_loader
   // ---------------------------------------------------------------------------
   // Address generator
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_addr    <= '0;
-      line_next    <= '0;
-      line_left    <= '0;
-      total_left   <= '0;
-      line_beats   <= '0;
-      stride_beats <= '0;
-    end else if (start) begin
+  // These registers are loaded at start, before the first read, so they carry
+  // no reset. Their clock runs only at start and on a read issue.
+  etn_clock_gate u_walk_gate (
+      .clk (clk),
+      .en  (start || issue),
+      .gclk(walk_clk)
+  );
+
+  always_ff @(posedge walk_clk) begin
+    if (start) begin
       next_addr    <= csr.model_base[AXI_ADDR_W-1:4];
       line_next    <= csr.model_base[AXI_ADDR_W-1:4] + csr.model_stride[AXI_ADDR_W-1:4];
       line_left    <= csr.model_line[AXI_ADDR_W-1:4];
       total_left   <= csr.model_len[AXI_ADDR_W-1:4];
       line_beats   <= csr.model_line[AXI_ADDR_W-1:4];
       stride_beats <= csr.model_stride[AXI_ADDR_W-1:4];
-    end else if (issue) begin
+    end else begin
       total_left <= total_left - AddrBeatW'(burst_beats);
       if (line_end) begin
         line_left <= line_beats;
@@ -253,17 +270,24 @@ module etn_model_loader
   // ---------------------------------------------------------------------------
   // Read request and reads in flight
   // ---------------------------------------------------------------------------
+  etn_clock_gate u_request_gate (
+      .clk (clk),
+      .en  (issue),
+      .gclk(request_clk)
+  );
+
+  always_ff @(posedge request_clk) begin
+    ar_addr <= next_addr;
+    ar_len  <= 4'(burst_beats - 5'd1);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ar_valid <= 1'b0;
-      ar_addr  <= '0;
-      ar_len   <= '0;
       issued   <= '0;
     end else begin
       if (issue) begin
         ar_valid <= 1'b1;
-        ar_addr  <= next_addr;
-        ar_len   <= 4'(burst_beats - 5'd1);
       end else if (axi.arready || ar_drop) begin
         ar_valid <= 1'b0;
       end
@@ -278,14 +302,20 @@ module etn_model_loader
   // ---------------------------------------------------------------------------
   // Word position
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
+  etn_clock_gate u_position_gate (
+      .clk (clk),
+      .en  (!rst_n || start || beat_write),
+      .gclk(position_clk)
+  );
+
+  always_ff @(posedge position_clk) begin
     if (!rst_n || start) begin
       section    <= SEC_HEADER;
       index      <= '0;
       group      <= 1'b0;
       row        <= '0;
       block_last <= '0;
-    end else if (beat_write) begin
+    end else begin
       unique case (section)
         SEC_HEADER: section <= SEC_CONST0;
         SEC_CONST0: section <= SEC_CONST1;
@@ -358,23 +388,26 @@ module etn_model_loader
   // Row-write bus
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      load.we      <= 1'b0;
-      load.section <= SEC_HEADER;
-      load.index   <= '0;
-      load.group   <= 1'b0;
-      load.row     <= '0;
-    end else begin
-      load.we      <= beat_write;
-      load.section <= section;
-      load.index   <= index;
-      load.group   <= group;
-      load.row     <= row;
-    end
+    if (!rst_n) load.we <= 1'b0;
+    else load.we <= beat_write;
   end
 
+  // The tables read these only with load.we, so no reset
   always_ff @(posedge clk) begin
-    if (beat) load.data <= axi.rdata;
+    load.section <= section;
+    load.index   <= index;
+    load.group   <= group;
+    load.row     <= row;
+  end
+
+  etn_clock_gate u_data_gate (
+      .clk (clk),
+      .en  (beat),
+      .gclk(data_clk)
+  );
+
+  always_ff @(posedge data_clk) begin
+    load.data <= axi.rdata;
   end
 
 endmodule : etn_model_loader
