@@ -20,11 +20,22 @@ export VERILOG_TOP_PARAMS = FEATURES $(ETN_FEATURES) ENGINES $(ETN_ENGINES) DEPT
 export SDC_FILE         = $(ETN_ROOT)/syn/constraint.sdc
 
 # Front end and mapping
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
-export ADDER_MAP_FILE     :=
-export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_HDL_FRONTEND       = slang
+export SYNTH_ARGS               = -noabc
+export ADDER_MAP_FILE          :=
+
+# Every unit stays a module so the cell report can split the count by unit
+export SYNTH_HIERARCHICAL      ?= 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 0
+
+# The AND-OR wrapper is inlined before the coarse passes, as canonicalize.tcl explains
+export SYNTH_CANONICALIZE_TCL   = $(ETN_ROOT)/syn/canonicalize.tcl
+
+# ABC speed script, because the area script maps to NAND2, NOR2 and INV and adds a third more cells
+export ABC_AREA                ?= 0
+
+# Left empty to keep the flow's Kogge-Stone adders, because Brent-Kung saved no cells and lost slack
+export SYNTH_OPERATIONS_ARGS   ?=
 
 # RAM macros
 export ETN_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \

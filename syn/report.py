@@ -36,6 +36,7 @@ UNITS = [
 SECTION = re.compile(r"^=== (.+) ===$")
 COUNT_LINE = re.compile(r"^\s*(\d+|-)\s+(\S+)\s+(\S.*?)\s*$")
 HIERARCHY_TOP = re.compile(r"^\s*(\d+)\s+\S+\s+(\S+)\s*$")
+AREA_LINE = re.compile(r"^(Chip area for (top )?module '.+': [0-9.]+|of which used for sequential elements: .*)$")
 HEADER_LABELS = {
     "wires", "wire bits", "public wires", "public wire bits",
     "ports", "port bits", "memories", "memory bits", "processes",
@@ -115,8 +116,12 @@ def parse_stat(path):
     top_total = None
     index = 0
     while index < len(lines):
-        match = SECTION.match(lines[index].strip())
+        text = lines[index].strip()
+        match = SECTION.match(text)
         if not match:
+            # Yosys preamble before the first section, area lines after each
+            if modules and text and not AREA_LINE.match(text):
+                raise ReportError(f"{path}: cannot parse line {index + 1}: {text!r}")
             index += 1
             continue
         name = match.group(1)
