@@ -82,6 +82,7 @@ void SpyModel::reset() {
   waiting_.clear();
   expected_.clear();
   bursts_.clear();
+  leading_.clear();
   outstanding_ = 0;
   events_.clear();
 }
@@ -300,9 +301,69 @@ SpyModel::Frame* SpyModel::status_candidate() {
   return nullptr;
 }
 
+std::string SpyModel::describe(const Burst& burst) {
+  Frame* frame = find(burst.frame);
+  std::string owner = frame ? name(*frame) : std::string("spy frame");
+  if (burst.kind == Kind::Status) return "status record at " + hex(burst.addr) + " of " + owner;
+  if (burst.kind == Kind::Line)
+    return "line burst " + hex(burst.addr) + " of " + std::to_string(burst.beats) + " beats (" + owner + ", line " +
+           std::to_string(burst.line) + ")";
+  return "no burst";
+}
+
+// A W beat ahead of its AW belongs to the next burst in write order: the
+// oldest line burst not yet written, or the status record of the oldest
+// closed frame. Where both could come next, the data tells them apart.
+SpyModel::Burst* SpyModel::claim(uint64_t cycle, const Beat& data) {
+  const Burst* line = expected_.empty() ? nullptr : &expected_.front();
+  bool line_fits = false;
+  if (line) {
+    Frame* frame = find(line->frame);
+    const Line* held = frame ? &frame->lines[static_cast<size_t>(line->line)] : nullptr;
+    line_fits = held && held->released && held->expected[static_cast<size_t>(line->first)] == data;
+  }
+  Frame* status = status_candidate();
+  if (status && !status->closed) status = nullptr;
+  bool status_fits = status && record_of(*status) == data;
+
+  Burst burst;
+  if (line && (line_fits || !status_fits)) {
+    burst = expected_.front();
+    expected_.pop_front();
+  } else if (status) {
+    burst.kind = Kind::Status;
+    burst.frame = status->info.serial;
+    burst.beats = 1;
+    burst.addr = status->info.status_addr;
+    status->status_issued = true;
+    if (!finished(*status))
+      report_(cycle, name(*status) + ": status record presented on W with " +
+                         std::to_string(status->bursts - status->responses) + " line bursts still awaiting a response");
+  } else {
+    return nullptr;
+  }
+  leading_.push_back(burst);
+  return &leading_.back();
+}
+
 void SpyModel::aw(uint64_t cycle, uint32_t id, uint32_t addr, uint32_t len) {
   (void)id;
   int beats = static_cast<int>(len) + 1;
+
+  // address of a burst whose data went ahead
+  if (!leading_.empty()) {
+    Burst burst = leading_.front();
+    leading_.pop_front();
+    if (burst.addr != addr || burst.beats != beats)
+      report_(cycle, "spy write: AW at " + hex(addr) + " of " + std::to_string(beats) +
+                         " beats, while the W beats ahead of it belong to " + describe(burst));
+    if (burst.kind == Kind::Line) ++stats_.line_bursts;
+    bursts_.push_back(burst);
+    ++outstanding_;
+    stats_.max_outstanding = std::max(stats_.max_outstanding, outstanding_);
+    return;
+  }
+
   Frame* status = status_candidate();
   bool line_head = !expected_.empty() && expected_.front().addr == addr && expected_.front().beats == beats;
   bool status_hit = status && status->closed && status->info.status_addr == addr && beats == 1;
@@ -369,8 +430,10 @@ void SpyModel::w(uint64_t cycle, const Beat& data, uint32_t strb, bool last) {
       burst = &open;
       break;
     }
+  if (!burst && !leading_.empty() && leading_.back().received < leading_.back().beats) burst = &leading_.back();
+  if (!burst) burst = claim(cycle, data);
   if (!burst) {
-    report_(cycle, "spy write: W beat with no burst address accepted for it");
+    report_(cycle, "spy write: W beat with no line or status record left to write");
     return;
   }
   int index = burst->received++;
@@ -449,7 +512,7 @@ void SpyModel::b(uint64_t cycle, uint32_t id, uint32_t resp) {
 // =============================================================================
 // Frame checks
 // =============================================================================
-void SpyModel::check_record(uint64_t cycle, Frame& frame, const Beat& data) {
+Beat SpyModel::record_of(const Frame& frame) const {
   Beat want{};
   set_field(want, kRecordFrame, 32, frame.info.number);
   set_field(want, kRecordBx, 12, field(frame.first_word, kFieldBx, 12));
@@ -459,7 +522,11 @@ void SpyModel::check_record(uint64_t cycle, Frame& frame, const Beat& data) {
   set_field(want, kRecordWerr, 1, frame.info.werr ? 1 : 0);
   set_field(want, kRecordScores, 1, frame.info.scores ? 1 : 0);
   set_field(want, kRecordParked, 1, frame.info.parked ? 1 : 0);
+  return want;
+}
 
+void SpyModel::check_record(uint64_t cycle, Frame& frame, const Beat& data) {
+  Beat want = record_of(frame);
   const struct {
     const char* name;
     int lsb;

@@ -102,7 +102,8 @@ struct SpyStats {
 // ---------------------------------------------------------------------------
 // Calls within one cycle: admit() or release() for the crossing of that
 // cycle, then aw(), w() and b() for the handshakes of the cycle, in this
-// order, so a W beat can belong to an AW accepted in the same cycle.
+// order, so a W beat can belong to an AW accepted in the same cycle. W beats
+// may also lead their AW, and are then placed on the next burst in order.
 class SpyModel {
  public:
   using Report = std::function<void(uint64_t cycle, const std::string& text)>;
@@ -121,8 +122,8 @@ class SpyModel {
 
   bool active() const { return active_; }
   bool frame_open() const { return open_; }
-  bool writes_pending() const { return !frames_.empty() || !bursts_.empty(); }
-  bool idle() const { return !active_ && frames_.empty() && bursts_.empty(); }
+  bool writes_pending() const { return !frames_.empty() || !bursts_.empty() || !leading_.empty(); }
+  bool idle() const { return !active_ && frames_.empty() && bursts_.empty() && leading_.empty(); }
   uint64_t occupancy() const { return reserved_ - drained_; }
   uint64_t outstanding() const { return outstanding_; }
   uint64_t next_start() const { return next_start_; }
@@ -178,6 +179,9 @@ class SpyModel {
   void close(Frame& frame);
   bool finished(const Frame& frame) const { return frame.closed && frame.responses == frame.bursts; }
   Frame* status_candidate();
+  Burst* claim(uint64_t cycle, const Beat& data);
+  std::string describe(const Burst& burst);
+  Beat record_of(const Frame& frame) const;
   void compare_lines(uint64_t cycle, Frame& frame);
   void check_record(uint64_t cycle, Frame& frame, const Beat& data);
   uint64_t drained_before(uint64_t cycle);
@@ -210,6 +214,7 @@ class SpyModel {
   std::map<uint64_t, std::pair<uint64_t, int>> waiting_;  // seq -> frame, line
   std::deque<Burst> expected_;                            // line bursts in write order
   std::deque<Burst> bursts_;                              // accepted, awaiting W or B
+  std::deque<Burst> leading_;                             // W beats ahead of their AW
   uint64_t outstanding_ = 0;
 
   std::vector<SpyEvent> events_;

@@ -71,6 +71,13 @@ struct Bench {
     for (size_t i = 0; i < data.size(); ++i) model.w(cycle + i, data[i], 0xFFFF, i + 1 == data.size());
     return cycle + data.size();
   }
+
+  // The same burst with every W beat ahead of its AW
+  uint64_t lead(uint64_t cycle, uint32_t addr, const std::vector<Beat>& data) {
+    for (size_t i = 0; i < data.size(); ++i) model.w(cycle + i, data[i], 0xFFFF, i + 1 == data.size());
+    model.aw(cycle + data.size(), etn::kSpyId, addr, static_cast<uint32_t>(data.size() - 1));
+    return cycle + data.size() + 1;
+  }
 };
 
 SpyRegs full_regs() {
@@ -201,6 +208,54 @@ void test_split_faults() {
 }
 
 // ---------------------------------------------------------------------------
+// W beats ahead of their AW
+// ---------------------------------------------------------------------------
+// Line 0 is written data first, line 1 with its AW between beats 3 and 4,
+// and the status record data first. A second bench gives an AW that does
+// not match the burst its data went ahead for.
+void test_lead() {
+  SpyRegs regs = full_regs();
+  regs.lines = 2;
+  regs.frames = 1;
+  SpyRegs off = regs;
+  off.enable = false;
+
+  Bench bench;
+  bench.model.admit(admission(0), 0, regs, false);
+  bench.model.admit(admission(1), 1, regs, false);
+  bench.model.admit(admission(2), 2, off, false);
+  bench.model.release(release(0), 0, word_of(0), features_of(0));
+  bench.model.release(release(1), 1, word_of(1), features_of(1));
+  std::vector<Beat> line0 = line_of(0);
+  std::vector<Beat> line1 = line_of(1);
+  uint64_t cycle = bench.lead(release(1) + 1, 0x10000, line0);
+  for (size_t k = 0; k < 4; ++k) bench.model.w(cycle + k, line1[k], 0xFFFF, false);
+  bench.model.aw(cycle + 4, etn::kSpyId, 0x10100, 8);
+  for (size_t k = 4; k < 9; ++k) bench.model.w(cycle + k, line1[k], 0xFFFF, k == 8);
+  check(bench.model.writes_pending(), "lead: writes pending");
+  bench.model.b(cycle + 160, etn::kSpyId, 0);
+  bench.model.b(cycle + 161, etn::kSpyId, 0);
+  Beat record{};
+  record[4] = 100;
+  record[5] = 7 << 4;
+  record[8] = 2;
+  cycle = bench.lead(cycle + 162, regs.stat_base, {record});
+  bench.model.b(cycle + 5, etn::kSpyId, 0);
+  bench.collect();
+  check(bench.quiet("lead"), "lead: no report");
+  check_eq(bench.model.stats().lines_compared, 2, "lead: lines compared");
+  check_eq(bench.model.history().size(), 1, "lead: frames finished");
+  check(bench.model.idle(), "lead: model idle at the end");
+
+  Bench wrong;
+  wrong.model.admit(admission(0), 0, regs, false);
+  wrong.model.release(release(0), 0, word_of(0), features_of(0));
+  wrong.lead(release(0) + 1, 0x10100, line_of(0));
+  check(wrong.reported("while the W beats ahead of it belong to line burst 0x10000"),
+        "lead: AW of another burst reported");
+}
+
+// ---------------------------------------------------------------------------
 // Buffer full in mid-frame, and the two-cycle drain rule
 // ---------------------------------------------------------------------------
 // 28 lines of 9 beats hold 252 beats, and 4 beats of line 0 are drained
@@ -324,6 +379,7 @@ void test_park() {
 int main() {
   test_split();
   test_split_faults();
+  test_lead();
   test_truncation();
   test_skip();
   test_park();

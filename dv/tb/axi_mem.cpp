@@ -19,6 +19,7 @@ constexpr int      kMaxReads    = 16;
 constexpr uint32_t kIdLoader    = 0;
 constexpr uint32_t kIdPlay      = 1;
 constexpr uint32_t kIdSpy       = 2;
+constexpr uint64_t kWriteWait   = 2000;  // cycles a held request may wait on the other channel
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -126,7 +127,12 @@ void AxiMem::reset() {
   stray_write_ = false;
   aw_beats_ = 0;
   w_beats_ = 0;
-  w_early_ = false;
+  aw_bursts_ = 0;
+  w_lasts_ = 0;
+  w_offered_ = 0;
+  aw_wait_ = 0;
+  w_wait_ = 0;
+  w_burst_start_ = true;
 }
 
 // ---------------------------------------------------------------------------
@@ -140,8 +146,10 @@ void AxiMem::drive(AxiManagerIn& pins, uint64_t cycle) {
 
   arready_ = !chance(backpressure_);
   bool stalled = cycle >= stall_from_ && cycle < stall_to_;
-  awready_ = !write_chance(aw_pressure_) && !stalled;
-  wready_ = !write_chance(w_pressure_) && !stalled;
+  bool aw_pressed = write_chance(aw_pressure_);
+  bool w_pressed = write_chance(w_pressure_);
+  awready_ = aw_allowed() && !aw_pressed && !stalled;
+  wready_ = w_allowed() && !w_pressed && !stalled;
 
   if (!rvalid_ && !reads_.empty() && cycle >= reads_.front().ready_cycle && !chance(backpressure_)) {
     const Read& head = reads_.front();
@@ -176,6 +184,18 @@ void AxiMem::drive(AxiManagerIn& pins, uint64_t cycle) {
   pins.bid = bid_;
   pins.bresp = bresp_;
 }
+
+// AWREADY after write data of the burst was presented or, for AfterWlast,
+// its last beat accepted. WREADY only for beats of an accepted AW.
+bool AxiMem::aw_allowed() const {
+  switch (aw_policy_) {
+    case AwReady::AfterWvalid: return w_offered_ > aw_beats_;
+    case AwReady::AfterWlast: return w_lasts_ > aw_bursts_;
+    default: return true;
+  }
+}
+
+bool AxiMem::w_allowed() const { return w_policy_ != WReady::AfterAw || aw_beats_ > w_beats_; }
 
 // ---------------------------------------------------------------------------
 // Request checks
@@ -253,7 +273,7 @@ void AxiMem::retire_writes(uint64_t cycle) {
     uint32_t addr = head.addr + write_beat_ * kBeat;
     for (uint32_t i = 0; i < kBeat; ++i)
       if (beat.strb & (1u << i)) write_bytes(addr + i, &beat.data[i], 1);
-    if (write_beat_ == head.len || beat.last) {
+    if (write_beat_ == head.len) {
       responses_.push_back({head.id, head.resp, cycle + static_cast<uint64_t>(std::max(write_latency_, 1))});
       writes_.pop_front();
       write_beat_ = 0;
@@ -347,6 +367,7 @@ void AxiMem::sample(const AxiManagerOut& pins, bool rst_n, bool rst_n_before, ui
     }
     writes_.push_back({pins.awid, pins.awaddr, pins.awlen & 0xFFu, resp});
     aw_beats_ += (pins.awlen & 0xFFu) + 1;
+    ++aw_bursts_;
     ++aw_count_;
   }
   aw_pending_ = pins.awvalid && !awready_;
@@ -356,17 +377,36 @@ void AxiMem::sample(const AxiManagerOut& pins, bool rst_n, bool rst_n_before, ui
   if (w_pending_ && (!pins.wvalid || pins.wdata != w_held_.wdata || pins.wstrb != w_held_.wstrb ||
                      pins.wlast != w_held_.wlast))
     report_(cycle, "AXI write: W beat changed or dropped before WREADY");
-  bool early = pins.wvalid && w_beats_ >= aw_beats_;
-  if (early && !w_early_) report_(cycle, "AXI write: WVALID before the AW of its burst was accepted");
-  w_early_ = early;
   if (pins.wvalid && wready_) {
+    if (w_beats_ >= aw_beats_) {
+      ++leading_beats_;
+      if (w_burst_start_) ++leading_bursts_;
+    } else {
+      ++trailing_beats_;
+    }
+    w_burst_start_ = pins.wlast;
     write_data_.push_back({pins.wdata, pins.wstrb, pins.wlast});
     ++w_beats_;
     ++w_count_;
+    if (pins.wlast) ++w_lasts_;
   }
   w_pending_ = pins.wvalid && !wready_;
   w_held_ = pins;
+  w_offered_ = w_beats_ + (w_pending_ ? 1 : 0);
   retire_writes(cycle);
+
+  // A request held only because the other channel never starts is a
+  // deadlock of the manager, reported once
+  aw_wait_ = aw_pending_ && !aw_allowed() ? aw_wait_ + 1 : 0;
+  w_wait_ = w_pending_ && !w_allowed() ? w_wait_ + 1 : 0;
+  if (!write_deadlock_ && (aw_wait_ > kWriteWait || w_wait_ > kWriteWait)) {
+    write_deadlock_ = true;
+    report_(cycle, aw_wait_ > kWriteWait
+                       ? "AXI write: AWVALID held " + std::to_string(aw_wait_) +
+                             " cycles with no write data presented for its burst, while AWREADY waits for it"
+                       : "AXI write: WVALID held " + std::to_string(w_wait_) +
+                             " cycles with no AW presented for its burst, while WREADY waits for it");
+  }
 
   // write response
   if (bvalid_ && pins.bready) {

@@ -61,6 +61,12 @@ struct AxiManagerIn {
 
 enum : uint32_t { kRespOkay = 0, kRespExokay = 1, kRespSlverr = 2, kRespDecerr = 3 };
 
+// Ready policies of the write address and data channels. AXI4 lets a
+// subordinate hold AWREADY until it has seen write data, or WREADY until the
+// address is accepted, and the manager must not wait for either.
+enum class AwReady { Random, AfterWvalid, AfterWlast };
+enum class WReady { Random, AfterAw };
+
 // ---------------------------------------------------------------------------
 // Memory model
 // ---------------------------------------------------------------------------
@@ -92,6 +98,7 @@ class AxiMem {
   void inject_write(uint64_t burst, uint32_t resp) { werr_burst_ = burst; werr_resp_ = resp; werr_by_addr_ = false; werr_on_ = true; }
   void inject_write_at(uint32_t addr, uint32_t resp) { werr_addr_ = addr; werr_resp_ = resp; werr_by_addr_ = true; werr_on_ = true; }
   void set_write_pending(bool pending) { write_pending_ = pending; }
+  void set_ready_policy(AwReady aw, WReady w) { aw_policy_ = aw; w_policy_ = w; }
 
   // Reads of the loader (ARID 0) are checked against the image lines
   void set_lines(uint32_t base, uint32_t length, uint32_t line, uint32_t stride);
@@ -128,6 +135,10 @@ class AxiMem {
   bool write_error_sent() const { return werr_sent_; }
   uint64_t write_error_cycle() const { return werr_cycle_; }
   uint32_t write_error_addr() const { return werr_sent_addr_; }
+  uint64_t leading_beats() const { return leading_beats_; }
+  uint64_t leading_bursts() const { return leading_bursts_; }
+  uint64_t trailing_beats() const { return trailing_beats_; }
+  bool write_deadlock() const { return write_deadlock_; }
 
  private:
   struct Read {
@@ -157,6 +168,8 @@ class AxiMem {
   void check_attributes(const AxiManagerOut& pins, uint64_t cycle);
   void retire_writes(uint64_t cycle);
   bool write_chance(int percent);
+  bool aw_allowed() const;
+  bool w_allowed() const;
 
   Report report_;
   std::mt19937_64 rng_;
@@ -236,7 +249,20 @@ class AxiMem {
   uint64_t w_count_ = 0;
   uint64_t aw_beats_ = 0;
   uint64_t w_beats_ = 0;
-  bool w_early_ = false;
+
+  // ready policies, counted since reset
+  AwReady aw_policy_ = AwReady::Random;
+  WReady w_policy_ = WReady::Random;
+  uint64_t aw_bursts_ = 0;
+  uint64_t w_lasts_ = 0;
+  uint64_t w_offered_ = 0;  // W beats presented, the one on the pins included
+  uint64_t aw_wait_ = 0;
+  uint64_t w_wait_ = 0;
+  bool write_deadlock_ = false;
+  uint64_t leading_beats_ = 0;
+  uint64_t leading_bursts_ = 0;
+  uint64_t trailing_beats_ = 0;
+  bool w_burst_start_ = true;
 
   // loader image lines
   bool lines_on_ = false;

@@ -253,6 +253,8 @@ struct Options {
   uint64_t seed = 1;
   int mem_latency = 8;
   int mem_backpressure = 0;
+  AwReady awready = AwReady::Random;
+  WReady wready = WReady::Random;
   bool check = false;
   bool trace = false;
   uint64_t max_failures = 20;
@@ -263,7 +265,21 @@ inline void usage() {
   std::fprintf(stderr,
                "usage: etna_sim --model FILE|gen:KIND --events FILE|gen:KIND [--alt-model FILE] [--crossings N] [--check]\n"
                "                [--seed N] [--scores FILE] [--mem-latency CYCLES] [--mem-backpressure PERCENT]\n"
+               "                [--awready random|wvalid|wlast] [--wready random|aw]\n"
                "                [--test NAME] [--max-failures N] [--max-cycles N] [--trace] [+verilator+...]\n");
+}
+
+inline AwReady aw_policy(const std::string& name) {
+  if (name == "random") return AwReady::Random;
+  if (name == "wvalid") return AwReady::AfterWvalid;
+  if (name == "wlast") return AwReady::AfterWlast;
+  throw std::invalid_argument("--awready: '" + name + "' is not random, wvalid or wlast");
+}
+
+inline WReady w_policy(const std::string& name) {
+  if (name == "random") return WReady::Random;
+  if (name == "aw") return WReady::AfterAw;
+  throw std::invalid_argument("--wready: '" + name + "' is not random or aw");
 }
 
 inline bool parse_options(int argc, char** argv, Options& options) {
@@ -290,6 +306,8 @@ inline bool parse_options(int argc, char** argv, Options& options) {
     else if (arg == "--seed") options.seed = number("--seed");
     else if (arg == "--mem-latency") options.mem_latency = static_cast<int>(number("--mem-latency"));
     else if (arg == "--mem-backpressure") options.mem_backpressure = static_cast<int>(number("--mem-backpressure"));
+    else if (arg == "--awready") options.awready = aw_policy(value("--awready"));
+    else if (arg == "--wready") options.wready = w_policy(value("--wready"));
     else if (arg == "--max-failures") options.max_failures = number("--max-failures");
     else if (arg == "--max-cycles") options.max_cycles = number("--max-cycles");
     else if (arg == "--check") options.check = true;
@@ -301,6 +319,8 @@ inline bool parse_options(int argc, char** argv, Options& options) {
   if (options.mem_backpressure < 0 || options.mem_backpressure > 95)
     throw std::invalid_argument("--mem-backpressure must be 0 to 95");
   if (options.crossings == 0) throw std::invalid_argument("--crossings must be at least 1");
+  if (options.awready != AwReady::Random && options.wready != WReady::Random)
+    throw std::invalid_argument("--awready and --wready cannot both wait for the other channel");
   return true;
 }
 
@@ -358,6 +378,13 @@ class Bench {
   }
   void on_irq_rise();
 
+  // interrupt pin against IRQ_STATUS and IRQ_ENABLE
+  void irq_cycle();
+  void irq_service();
+  void irq_report(const std::string& name);
+  int spy_irq_bit(size_t bit, uint64_t cycle) const;
+  int play_irq_bit(size_t bit, uint64_t cycle) const;
+
   // traffic
   void start_stream(int prelock = 0);
   int64_t crossing() const { return stream_.crossing(cycle_); }
@@ -402,6 +429,7 @@ class Bench {
   void spy_drain();
   void spy_report();
   void test_spy();
+  void test_spy_irq();
 
   // playback scenarios and checks (play_tests.cpp)
   void add_play_tests(std::map<std::string, void (Bench::*)()>& tests);
@@ -455,6 +483,8 @@ class Bench {
   bool crc_known_ = true;
   uint32_t crc_ = 0;
   uint64_t load_cycle_ = 0;
+  uint64_t commit_cycle_ = 0;
+  uint64_t load_limit_ = kLoadLimit;
   bool committed_ = false;
   LoadSpec pending_;
   std::vector<uint8_t> pending_bytes_;
@@ -463,6 +493,19 @@ class Bench {
 
   // hooks
   std::function<void(const AxilWrite&, uint64_t)> after_accept_;
+
+  // interrupt pin checks and service
+  bool irq_check_ = false;
+  bool irq_service_ = false;
+  uint64_t irq_checked_ = 0;
+  uint64_t irq_unsure_ = 0;
+  uint64_t irq_high_ = 0;
+  uint64_t irq_expected_high_ = 0;
+  uint64_t irq_faults_ = 0;
+  uint64_t irq_next_ = 0;
+  ReadHandle irq_read_;
+  std::array<uint64_t, 10> irq_cleared_{};
+  std::array<uint64_t, 10> irq_seen_{};
 
   // spy state
   struct SpyWindow {
@@ -540,6 +583,7 @@ class Bench {
   void test_play_invalid();
   void test_play_load();
   void test_play_reset();
+  void test_play_irq();
 
   std::unique_ptr<etn::PlayModel> play_;
   std::vector<AxilRead*> play_reads_;
@@ -558,8 +602,15 @@ class Bench {
   uint64_t play_zero_lines_ = 0;
   uint64_t play_shared_cycles_ = 0;
   uint64_t play_reads_in_load_ = 0;
+  uint64_t play_between_ = 0;
+  uint64_t play_between_max_ = 0;
+  int play_held_max_ = 0;
   uint64_t play_reads_exact_ = 0;
   uint64_t play_reads_unsure_ = 0;
+
+  // runs for coverage holes (cover_tests.cpp)
+  void add_cover_tests(std::map<std::string, void (Bench::*)()>& tests);
+  void test_cover();
 
   // mixed scenarios (mix_tests.cpp)
   void add_mix_tests(std::map<std::string, void (Bench::*)()>& tests);

@@ -4,6 +4,13 @@
 
 
 #include "bench.h"
+#if VM_COVERAGE
+#include <unistd.h>
+
+#include <cstdlib>
+
+#include "verilated_cov.h"
+#endif
 
 namespace etna_tb {
 
@@ -23,6 +30,7 @@ Bench::Bench(const Options& options, int argc, char** argv)
   top_.reset(new Vetn_top(context_.get(), "etn_top"));
   mem_.set_latency(options.mem_latency);
   mem_.set_backpressure(options.mem_backpressure);
+  mem_.set_ready_policy(options.awready, options.wready);
   axil_.on_read_accept([this](AxilRead& read, uint64_t cycle) { expect_read(read, cycle); });
   axil_.on_read_done([this](AxilRead& read, uint64_t cycle) { check_read(read, cycle); });
   axil_.on_write_accept([this](AxilWrite& write, uint64_t cycle) { accept_write(write, cycle); });
@@ -37,6 +45,14 @@ Bench::Bench(const Options& options, int argc, char** argv)
 
 Bench::~Bench() {
   if (top_) top_->final();
+#if VM_COVERAGE
+  // One file per run, named by process, when the coverage script gives a folder
+  const char* folder = std::getenv("ETN_COVERAGE_DIR");
+  if (folder && *folder)
+    context_->coveragep()->write(std::string(folder) + "/etna_sim_" + std::to_string(getpid()) + ".dat");
+  else
+    context_->coveragep()->write();
+#endif
 }
 
 void Bench::fail(uint64_t cycle, const std::string& text) {
@@ -138,9 +154,14 @@ void Bench::tick() {
   if (!rst_n_ && !rst_n_before_ && irq_) fail("irq high in reset");
   if (options_.trace && rst_n_ && irq_ != irq_before_)
     std::printf("trace %llu: irq %d\n", static_cast<unsigned long long>(cycle_), irq_ ? 1 : 0);
-  if (rst_n_ && irq_ && !irq_before_) on_irq_rise();
+  if (rst_n_ && irq_service_) irq_service();
+  if (rst_n_ && irq_check_)
+    irq_cycle();
+  else if (rst_n_ && irq_ && !irq_before_)
+    on_irq_rise();
   mem_.set_write_source((rw_[ETN_CTRL] & ETN_CTRL_SPY_EN) != 0);
   mem_.sample(manager, rst_n_, rst_n_before_, cycle_);
+  if (mem_.write_deadlock()) throw RunAbort("watchdog: write channels deadlocked");
   axil_.sample(subordinate, rst_n_, rst_n_before_, cycle_);
 
   // reference model
@@ -538,18 +559,109 @@ void Bench::on_irq_rise() {
   model_ok_ = true;
   load_running_ = false;
   committed_ = true;
+  commit_cycle_ = cycle_;
   cause_known_ = true;
   cause_ = ETN_CAUSE_OK;
   crc_known_ = length >= 16;
   crc_ = length >= 16 ? crc32_bytes(pending_bytes_.data(), length - 16) : 0;
 }
 
+// =============================================================================
+// Interrupt pin
+// =============================================================================
+namespace {
+
+constexpr uint32_t kIrqSpyBits[3]  = {ETN_IRQ_SPY_START, ETN_IRQ_SPY_DONE, ETN_IRQ_SPY_ERR};
+constexpr uint32_t kIrqPlayBits[3] = {ETN_IRQ_PLAY_START, ETN_IRQ_PLAY_DONE, ETN_IRQ_PLAY_ERR};
+constexpr uint32_t kIrqModelled    = ETN_IRQ_SPY_START | ETN_IRQ_SPY_DONE | ETN_IRQ_SPY_ERR | ETN_IRQ_PLAY_START |
+                                  ETN_IRQ_PLAY_DONE | ETN_IRQ_PLAY_ERR;
+constexpr uint32_t kIrqBits        = 10;
+constexpr uint64_t kIrqDelay       = 40;  // service latency, cycles
+constexpr size_t   kIrqSpyFirst    = 4;
+constexpr size_t   kIrqPlayFirst   = 7;
+const char* const  kIrqNames[kIrqBits] = {"LOAD_DONE", "LOAD_ERR",  "INPUT_ERR", "ORBIT_ERR", "SPY_START",
+                                          "SPY_DONE",  "SPY_ERR",   "PLAY_START", "PLAY_DONE", "PLAY_ERR"};
+
+}  // namespace
+
+// irq against the bits of IRQ_STATUS in force in this cycle, those set by the
+// end of the last one, under IRQ_ENABLE. A bit whose event or clear has not
+// settled leaves the pin unchecked unless another enabled bit is surely set.
+void Bench::irq_cycle() {
+  uint32_t enabled = rw_[ETN_IRQ_ENABLE] & ((1u << kIrqBits) - 1);
+  bool set = false;
+  bool unsure = (enabled & ~kIrqModelled) != 0;
+  std::string holding;
+  for (size_t bit = 0; bit < 3; ++bit) {
+    const int states[2] = {spy_irq_bit(bit, cycle_), play_irq_bit(bit, cycle_)};
+    const uint32_t masks[2] = {kIrqSpyBits[bit], kIrqPlayBits[bit]};
+    const size_t names[2] = {kIrqSpyFirst + bit, kIrqPlayFirst + bit};
+    for (int unit = 0; unit < 2; ++unit) {
+      if (!(enabled & masks[unit])) continue;
+      if (states[unit] == 1) {
+        set = true;
+        holding += std::string(holding.empty() ? "" : ", ") + kIrqNames[names[unit]];
+      }
+      if (states[unit] < 0) unsure = true;
+    }
+  }
+  if (irq_) ++irq_high_;
+  if (!set && unsure) {
+    ++irq_unsure_;
+    return;
+  }
+  ++irq_checked_;
+  if (set) ++irq_expected_high_;
+  if (irq_ == set) return;
+  ++irq_faults_;
+  if (set)
+    fail("irq low with " + holding + " set and enabled (IRQ_ENABLE " + hex(enabled) + ")");
+  else
+    fail("irq high with no enabled bit of IRQ_STATUS set (IRQ_ENABLE " + hex(enabled) + ")");
+}
+
+// Software service: read IRQ_STATUS while irq is high, then clear what it
+// shows enabled, all at once or the lowest bit alone
+void Bench::irq_service() {
+  if (irq_read_ && irq_read_->done) {
+    ReadHandle done = irq_read_;
+    irq_read_.reset();
+    if (!done->aborted) {
+      for (uint32_t bit = 0; bit < kIrqBits; ++bit)
+        if (done->rdata & (1u << bit)) ++irq_seen_[bit];
+      uint32_t pending = done->rdata & rw_[ETN_IRQ_ENABLE] & kIrqModelled;
+      if (pending) {
+        uint32_t clear = rng_() % 2 ? pending & (~pending + 1) : pending;
+        axil_.write(ETN_IRQ_STATUS, clear);
+        for (uint32_t bit = 0; bit < kIrqBits; ++bit)
+          if (clear & (1u << bit)) ++irq_cleared_[bit];
+      }
+      irq_next_ = cycle_ + rng_() % kIrqDelay;
+    }
+  }
+  if (!irq_read_ && irq_ && cycle_ >= irq_next_ && axil_.idle()) irq_read_ = axil_.read(ETN_IRQ_STATUS);
+}
+
+void Bench::irq_report(const std::string& name) {
+  std::string bits;
+  for (uint32_t bit = 0; bit < kIrqBits; ++bit)
+    if (irq_seen_[bit] || irq_cleared_[bit])
+      bits += std::string(bits.empty() ? "" : ", ") + kIrqNames[bit] + " read set " + std::to_string(irq_seen_[bit]) +
+              " times and cleared " + std::to_string(irq_cleared_[bit]);
+  std::printf("note: %s: irq compared in %llu cycles (%llu expected high), unsettled in %llu, high in %llu, %llu "
+              "mismatches, %s\n",
+              name.c_str(), static_cast<unsigned long long>(irq_checked_),
+              static_cast<unsigned long long>(irq_expected_high_), static_cast<unsigned long long>(irq_unsure_),
+              static_cast<unsigned long long>(irq_high_),
+              static_cast<unsigned long long>(irq_faults_), bits.c_str());
+}
+
 void Bench::finish_load() {
   const std::string label = pending_.label;
   uint64_t start = cycle_;
   while (load_running_) {
-    if (cycle_ - start > kLoadLimit) {
-      fail("watchdog: " + label + " did not end in " + std::to_string(kLoadLimit) + " cycles");
+    if (cycle_ - start > load_limit_) {
+      fail("watchdog: " + label + " did not end in " + std::to_string(load_limit_) + " cycles");
       throw RunAbort("watchdog");
     }
     if (axil_.reads_idle()) axil_.read(ETN_STATUS);
@@ -572,6 +684,9 @@ void Bench::finish_load() {
   read(ETN_MODEL_CRC);
 
   if (committed_) {
+    std::printf("note: %s: load time %llu cycles, LOAD accepted at cycle %llu, MODEL_OK from cycle %llu\n",
+                label.c_str(), static_cast<unsigned long long>(commit_cycle_ - load_cycle_),
+                static_cast<unsigned long long>(load_cycle_), static_cast<unsigned long long>(commit_cycle_));
     uint32_t length = static_cast<uint32_t>(pending_bytes_.size());
     const auto& reads = mem_.loader_reads();
     uint64_t beats = length / 16;
@@ -1175,6 +1290,7 @@ int Bench::run() {
   add_spy_tests(kTests);
   add_play_tests(kTests);
   add_mix_tests(kTests);
+  add_cover_tests(kTests);
   auto test = kTests.find(options_.test);
   std::string outcome;
   try {

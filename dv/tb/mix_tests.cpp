@@ -25,6 +25,7 @@ constexpr int      kMixStatusBit   = 108;
 constexpr int      kMixModelBit    = 113;
 constexpr int      kMixScoreBits   = 76;  // SCORE0 to SCORE3 and CLASS
 constexpr uint64_t kMixCountLag    = 2;   // error decision to its counter
+constexpr uint64_t kMixLoaderWait  = 15;  // playback reads ahead of a waiting loader read
 
 constexpr int beats() { return ETN_FEATURES / 8; }
 constexpr uint32_t line_pitch() { return 16u * (ETN_FEATURES / 8 + 1); }
@@ -340,12 +341,14 @@ void Bench::test_all_at_once() {
               "crossing (scores line 1 + status 1/%u, features %d)\n",
               static_cast<long long>(from), static_cast<long long>(to), static_cast<double>(write_beats) / span,
               static_cast<double>(read_beats) / span, regs.lines, beats());
-  std::printf("note: all_at_once: load in crossings %lld to %lld read %llu beats, playmiss %llu before it, %llu "
-              "during it, %llu after it, last in crossing %lld\n",
+  std::printf("note: all_at_once: load in crossings %lld to %lld read %llu beats, load time %llu cycles, playmiss "
+              "%llu before it, %llu during it, %llu after it, last in crossing %lld, at most %llu playback reads "
+              "between two loader reads\n",
               static_cast<long long>(load_from), static_cast<long long>(load_to),
-              static_cast<unsigned long long>(loader_beats), static_cast<unsigned long long>(misses_before),
+              static_cast<unsigned long long>(loader_beats),
+              static_cast<unsigned long long>(commit_cycle_ - load_cycle_), static_cast<unsigned long long>(misses_before),
               static_cast<unsigned long long>(misses_load), static_cast<unsigned long long>(misses_after),
-              static_cast<long long>(last_miss));
+              static_cast<long long>(last_miss), static_cast<unsigned long long>(play_between_max_));
   std::printf("note: all_at_once: %llu register reads and %llu writes issued in the background, %llu counter reads "
               "compared within the two-cycle counting span\n",
               static_cast<unsigned long long>(mix_reg_reads_), static_cast<unsigned long long>(mix_reg_writes_),
@@ -357,9 +360,13 @@ void Bench::test_all_at_once() {
     fail("all_at_once: " + std::to_string(spy_stats.truncated) + " spy frames truncated and " +
          std::to_string(spy_stats.skipped) + " skipped");
   if (spy_stats.done < 10) fail("all_at_once: fewer than ten spy frames finished");
-  if (misses_before) fail("all_at_once: " + std::to_string(misses_before) + " playmiss crossings before the load");
-  if (last_miss > load_to + (to - load_to) / 2)
-    fail("all_at_once: playmiss in crossing " + std::to_string(last_miss) + ", in the second half after the load");
+  if (play_stats.misses)
+    fail("all_at_once: " + std::to_string(play_stats.misses) + " playmiss crossings, last in crossing " +
+         std::to_string(last_miss));
+  if (!committed_) fail("all_at_once: the load with playback and spy did not commit");
+  if (play_between_max_ > kMixLoaderWait)
+    fail("all_at_once: " + std::to_string(play_between_max_) + " playback reads between two loader reads, limit " +
+         std::to_string(kMixLoaderWait));
   if (checker_.words() < static_cast<uint64_t>(total)) fail("all_at_once: fewer words than crossings");
 }
 

@@ -15,6 +15,9 @@ constexpr uint32_t kPlayOtherBase   = 0x70000000u;
 constexpr uint32_t kPlayParkBase    = 0x68000000u;
 constexpr uint32_t kPlayResetBase   = 0x58000000u;
 constexpr uint32_t kPlayReadId      = 1;
+constexpr uint64_t kPlayLoaderWait  = 15;  // playback reads ahead of a waiting loader read
+constexpr int      kPlayAllReads    = 16;
+constexpr uint32_t kPlaySplitStride = 0x537u;  // 0x530 taken, 9 of 300 lines cross 4 KB at F64
 constexpr uint64_t kPlayRaise       = 2;    // cycle 0 to PLAY_START, PLAY_DONE, PLAY_ERR and ERR_PLAY
 constexpr uint64_t kPlayErrorRaise  = 10;   // error beat to PLAY_ERR, not bounded by the interface
 constexpr uint64_t kPlaySettle      = 3;    // PLAY_SRC and PLAY_BUSY around a change
@@ -143,6 +146,19 @@ void Bench::play_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory,
   if (play_reads > 0 && mem_.outstanding() > play_reads) ++play_shared_cycles_;
   if (load_running_ && manager.arvalid && memory.arready && manager.arid == kPlayReadId) ++play_reads_in_load_;
 
+  // playback reads between two loader reads, and playback reads held, in a load
+  if (!load_running_) {
+    play_between_ = 0;
+  } else if (manager.arvalid && memory.arready) {
+    if (manager.arid == kPlayReadId) {
+      ++play_between_;
+    } else {
+      play_between_max_ = std::max(play_between_max_, play_between_);
+      play_between_ = 0;
+    }
+  }
+  if (load_running_) play_held_max_ = std::max(play_held_max_, play_->outstanding());
+
   play_fix_reads();
 }
 
@@ -162,6 +178,11 @@ void Bench::play_reset_mirror() {
   play_missed_ = false;
   play_miss_cycle_ = 0;
   play_count_unsure_ = false;
+}
+
+int Bench::play_irq_bit(size_t bit, uint64_t cycle) const {
+  const PlayFlag* flags[3] = {&play_start_flag_, &play_done_flag_, &play_err_flag_};
+  return flags[bit]->known(cycle) ? flags[bit]->value : -1;
 }
 
 // =============================================================================
@@ -342,7 +363,11 @@ void Bench::add_play_tests(std::map<std::string, void (Bench::*)()>& tests) {
   tests["play_park"] = &Bench::test_play_park;
   tests["play_invalid"] = &Bench::test_play_invalid;
   tests["play_load"] = &Bench::test_play_load;
+  tests["play_load_strided"] = &Bench::test_play_load;
+  tests["play_load_enable"] = &Bench::test_play_load;
+  tests["play_strided_split"] = &Bench::test_play_strided;
   tests["play_reset"] = &Bench::test_play_reset;
+  tests["play_irq"] = &Bench::test_play_irq;
 }
 
 // Contiguous lines, buffered before the lock so the lock crossing plays line 0
@@ -377,12 +402,15 @@ void Bench::test_play_contig() {
 // Strided lines enabled while the stream runs, then a disable. play_strided
 // runs at the covered latency with lines that never cross 4 KB, because a
 // line read in two bursts takes two of the 16 reads. play_slow runs above
-// that latency with lines that do.
+// that latency with lines that do, and play_strided_split at it, where the
+// playmiss count is whatever the model gives.
 void Bench::test_play_strided() {
   bool slow = options_.test == "play_slow";
+  bool split = options_.test == "play_strided_split";
   int64_t total = static_cast<int64_t>(options_.crossings);
-  PlaySetup setup = slow ? play_strided_setup(kPlayStrideBase, line_bytes() + 0x4B7u, 60, 5)
-                         : play_strided_setup(kPlayAlignedBase, 0x607u, 60, 5);
+  PlaySetup setup = slow    ? play_strided_setup(kPlayStrideBase, line_bytes() + 0x4B7u, 60, 5)
+                    : split ? play_strided_setup(kPlayStrideBase, kPlaySplitStride, 60, 5)
+                            : play_strided_setup(kPlayAlignedBase, 0x607u, 60, 5);
   play_store(setup);
   load(good_load());
   set_run(true);
@@ -395,10 +423,10 @@ void Bench::test_play_strided() {
   const etn::PlayStats& stats = play_->stats();
   if (slow) {
     play_require(stats.misses > 0, "no playmiss above the covered latency");
-  } else {
+  } else if (!split) {
     play_require(stats.misses == 0, std::to_string(stats.misses) + " playmiss crossings at the covered latency");
   }
-  if (slow) play_require(stats.split_reads > 0, "no line crossed 4 KB, the case was not exercised");
+  if (slow || split) play_require(stats.split_reads > 0, "no line crossed 4 KB, the case was not exercised");
 
   // no hang: the reads drain and the stream takes over
   play_disable();
@@ -544,32 +572,89 @@ void Bench::test_play_invalid() {
   finish();
 }
 
-// A model load while playback runs shares the outstanding reads
+// A model load while playback runs. Playback reads go first, so contiguous
+// lines at 400 ns never miss, and the loader takes what playback leaves.
+// play_load_strided loads under strided lines at 375 ns, where the load must
+// still finish and its playmiss count is reported. play_load_enable enables
+// playback while the loader holds all 16 reads.
 void Bench::test_play_load() {
+  bool strided = options_.test == "play_load_strided";
+  bool enable_in_load = options_.test == "play_load_enable";
   int64_t total = static_cast<int64_t>(options_.crossings);
-  PlaySetup setup = play_contig_setup(kPlayContigBase, 40, 3);
+  PlaySetup setup = strided ? play_strided_setup(kPlayAlignedBase, 0x607u, 60, 5)
+                            : play_contig_setup(kPlayContigBase, 40, 3);
   play_store(setup);
   load(good_load());
   set_run(true);
   start_stream();
-  play_enable(setup);
-  play_until([&] { return play_->source() && play_->taken() >= 40; }, 1000, "40 lines played");
-  uint64_t misses = play_->stats().misses;
-  load(second_load("load during playback"));
-  std::printf("note: play_load: %llu playback reads during the load, %llu cycles with both sources outstanding, "
-              "%llu playmiss crossings up to the commit\n",
-              static_cast<unsigned long long>(play_reads_in_load_),
-              static_cast<unsigned long long>(play_shared_cycles_),
-              static_cast<unsigned long long>(play_->stats().misses - misses));
+  uint64_t misses = 0;
+  uint64_t reads = 0;
+
+  // A loader read may wait for 15 playback reads, about one a crossing
+  // under strided lines, so the load watchdog allows that for every read
+  if (strided) load_limit_ = kLoadLimit + (second_image_.size() / 256 + 1) * (kPlayLoaderWait + 1) * kPhases;
+  if (enable_in_load) {
+    run_to(20);
+    begin_load(second_load("load with a playback enable"));
+    wait_until([&] { return mem_.outstanding() >= kPlayAllReads; }, kPlayWaitLimit, "16 loader reads outstanding");
+    play_enable(setup);
+    finish_load();
+  } else {
+    play_enable(setup);
+    play_until([&] { return play_->source() && play_->taken() >= 40; }, 1000, "40 lines played");
+    misses = play_->stats().misses;
+    reads = play_->stats().reads;
+    load(second_load("load during playback"));
+  }
+  uint64_t load_misses = play_->stats().misses - misses;
+  std::printf("note: %s: load time %llu cycles, %llu playback reads and %llu loader reads meanwhile, %llu cycles "
+              "with both sources outstanding, %llu playmiss crossings up to the commit\n",
+              options_.test.c_str(), static_cast<unsigned long long>(commit_cycle_ - load_cycle_),
+              static_cast<unsigned long long>(play_->stats().reads - reads),
+              static_cast<unsigned long long>(mem_.loader_requests()),
+              static_cast<unsigned long long>(play_shared_cycles_), static_cast<unsigned long long>(load_misses));
+  std::printf("note: %s: at most %llu playback reads between two loader reads and %d playback reads outstanding "
+              "during the load\n",
+              options_.test.c_str(), static_cast<unsigned long long>(play_between_max_), play_held_max_);
+
+  play_require(committed_, "the load during playback did not commit");
+  play_require(play_between_max_ <= kPlayLoaderWait,
+               std::to_string(play_between_max_) + " playback reads between two loader reads, limit " +
+                   std::to_string(kPlayLoaderWait));
   play_require(play_reads_in_load_ > 0, "no playback read was issued during the load");
   play_require(play_shared_cycles_ > 0, "loader and playback never had reads outstanding together");
 
-  // The loader takes about half of the read beats, so playback falls behind
-  // during the load and catches up at the spare read bandwidth afterwards.
-  misses = play_->stats().misses;
-  play_run(total);
-  std::printf("note: play_load: %llu playmiss crossings after the commit\n",
-              static_cast<unsigned long long>(play_->stats().misses - misses));
+  play_run(std::max<int64_t>(total, crossing() + 100));
+  const etn::PlayStats& stats = play_->stats();
+  std::printf("note: %s: %llu playmiss crossings before the load, %llu during it, %llu after it\n",
+              options_.test.c_str(), static_cast<unsigned long long>(misses),
+              static_cast<unsigned long long>(load_misses),
+              static_cast<unsigned long long>(stats.misses - misses - load_misses));
+  if (!strided) {
+    play_require(stats.misses == 0, std::to_string(stats.misses) + " playmiss crossings in the run");
+    finish();
+    return;
+  }
+
+  // A second load with playback disabled while both sources want reads, so
+  // playback requests held behind the loader are withdrawn
+  LoadSpec again = good_load();
+  again.label = "load with a playback disable";
+  begin_load(again);
+  wait_until([&] { return mem_.loader_requests() >= 8; }, kPlayWaitLimit, "loader reads");
+  uint64_t issued = play_->stats().reads;
+  uint64_t loader_reads = mem_.loader_requests();
+  play_disable();
+  finish_load();
+  play_until([&] { return !play_->busy(); }, 400, "playback drain");
+  std::printf("note: %s: playback disabled with %d reads outstanding after %llu loader reads, %llu playback reads "
+              "issued from the start of the disable write\n",
+              options_.test.c_str(), play_->stats().outstanding_at_disable,
+              static_cast<unsigned long long>(loader_reads),
+              static_cast<unsigned long long>(play_->stats().reads - issued));
+  play_require(committed_, "the load with a playback disable did not commit");
+  play_require(play_->stats().outstanding_at_disable > 0, "no playback read outstanding at the disable");
+  run_to(crossing() + 50);
   finish();
 }
 
@@ -611,6 +696,56 @@ void Bench::test_play_reset() {
   play_require(play_->stats().enables == 2, std::to_string(play_->stats().enables) + " enables, expected 2");
   play_require(play_->stats().misses == 0, std::to_string(play_->stats().misses) + " playmiss crossings");
   finish();
+}
+
+// Playback interrupts on the irq pin, each bit enabled alone and then all
+// three, with read errors for PLAY_ERR
+void Bench::test_play_irq() {
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  PlaySetup setup = play_contig_setup(kPlayContigBase, 20, 3);
+  play_store(setup);
+  load(good_load());
+  set_run(true);
+  start_stream();
+  run_to(20);
+  write(ETN_IRQ_ENABLE, 0);
+  irq_check_ = true;
+  irq_service_ = true;
+  play_enable(setup);
+  play_until([&] { return play_->source(); }, 400, "source switch");
+
+  const uint32_t phases[] = {ETN_IRQ_PLAY_START, ETN_IRQ_PLAY_DONE, ETN_IRQ_PLAY_ERR,
+                             ETN_IRQ_PLAY_START | ETN_IRQ_PLAY_DONE | ETN_IRQ_PLAY_ERR};
+  int64_t step = total / 5;
+  for (uint32_t enable : phases) {
+    write(ETN_IRQ_ENABLE, enable);
+    if (enable & ETN_IRQ_PLAY_ERR) {
+      mem_.inject_read(kPlayReadId, 3, enable == ETN_IRQ_PLAY_ERR ? kRespSlverr : kRespDecerr, AxiMem::kEveryBeat);
+      play_until([&] { return mem_.read_inject_sent(); }, step, "injected error beat");
+    }
+    play_run(crossing() + step);
+  }
+  play_disable();
+  play_until([&] { return !play_->busy(); }, 400, "playback drain");
+
+  // service off, then every playback bit cleared at once
+  irq_service_ = false;
+  wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
+  write(ETN_IRQ_STATUS, phases[3]);
+  idle(20);
+  if (irq_) fail("play_irq: irq high after every playback bit was cleared");
+  read(ETN_IRQ_STATUS);
+  finish();
+
+  irq_report(options_.test);
+  const etn::PlayStats& stats = play_->stats();
+  play_require(stats.error_lines >= 2, std::to_string(stats.error_lines) + " error lines, expected 2 or more");
+  const uint32_t first = 7;
+  for (uint32_t bit = 0; bit < 3; ++bit)
+    play_require(irq_cleared_[first + bit] >= 2,
+                 "bit " + std::to_string(first + bit) + " cleared by the service fewer than twice");
+  play_require(irq_checked_ >= 4 * irq_unsure_, "irq unsettled in more than a fifth of the compared cycles");
+  play_require(stats.frames_done >= 10, std::to_string(stats.frames_done) + " frames done, expected 10 or more");
 }
 
 }  // namespace etna_tb

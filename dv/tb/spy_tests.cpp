@@ -164,6 +164,19 @@ void Bench::spy_events() {
     spy_spans_.pop_front();
 }
 
+// 1 when the interrupt bit is set in the given cycle, 0 when it is clear,
+// and -1 while an event or clear around it has not settled
+int Bench::spy_irq_bit(size_t bit, uint64_t cycle) const {
+  bool set = false;
+  bool clear = true;
+  for (const SpyWindow& event : spy_irq_events_[bit]) {
+    if (event.from >= cycle) continue;
+    if (event.to < cycle && !cleared_between(spy_irq_clears_[bit], event.from, cycle)) set = true;
+    if (!cleared_between(spy_irq_clears_[bit], event.to, cycle)) clear = false;
+  }
+  return set ? 1 : clear ? 0 : -1;
+}
+
 // Values settle within the windows the model gives, so a bit or field whose
 // event window holds the read cycle is left out of the compare.
 void Bench::spy_expect_read(AxilRead& read, uint64_t cycle, const RegInfo& info) {
@@ -188,16 +201,10 @@ void Bench::spy_expect_read(AxilRead& read, uint64_t cycle, const RegInfo& info)
     }
     case Kind::IrqStatus:
       for (size_t bit = 0; bit < 3; ++bit) {
-        bool set = false;
-        bool clear = true;
-        for (const SpyWindow& event : spy_irq_events_[bit]) {
-          if (event.from >= cycle) continue;
-          if (event.to < cycle && !cleared_between(spy_irq_clears_[bit], event.from, cycle)) set = true;
-          if (!cleared_between(spy_irq_clears_[bit], event.to, cycle)) clear = false;
-        }
-        if (set) {
+        int state = spy_irq_bit(bit, cycle);
+        if (state == 1) {
           read.expected |= kSpyBits[bit];
-        } else if (clear) {
+        } else if (state == 0) {
           read.expected &= ~kSpyBits[bit];
         } else {
           read.mask &= ~kSpyBits[bit];
@@ -389,8 +396,10 @@ void Bench::spy_finish() {
 // =============================================================================
 void Bench::add_spy_tests(std::map<std::string, void (Bench::*)()>& tests) {
   for (const char* name : {"spy_full", "spy_orbit", "spy_scores", "spy_park_wrap", "spy_before_lock", "spy_stall",
-                           "spy_bresp", "spy_mode_change", "spy_reset", "spy_full_rate"})
+                           "spy_bresp", "spy_mode_change", "spy_reset", "spy_full_rate", "spy_wfirst", "spy_afirst",
+                           "spy_lines1"})
     tests[name] = &Bench::test_spy;
+  tests["spy_irq"] = &Bench::test_spy_irq;
 }
 
 void Bench::test_spy() {
@@ -776,7 +785,11 @@ void Bench::test_spy() {
     for (size_t i = 0; i < history.size() && i <= before; ++i)
       std::printf("note: spy_mode_change: frame %u store %u lines %u/%u scores %d parked %d\n", history[i].number,
                   history[i].store, history[i].lines, history[i].planned, history[i].scores, history[i].parked);
-  } else if (name == "spy_full_rate") {
+  } else if (name == "spy_full_rate" || name == "spy_wfirst" || name == "spy_afirst") {
+    if (name == "spy_wfirst" && options_.awready == AwReady::Random)
+      fail("spy_wfirst: runs with --awready wvalid or wlast, so AWREADY waits for write data");
+    if (name == "spy_afirst" && options_.wready != WReady::AfterAw)
+      fail("spy_afirst: runs with --wready aw, so WREADY waits for the AW of its burst");
     regs.lines = 16;
     regs.frames = 8;
     mem_.set_write_backpressure(0, 0, 0);
@@ -790,15 +803,125 @@ void Bench::test_spy() {
     uint64_t beats_total = mem_.write_beats() - beats_start;
     finish();
     double per_crossing = static_cast<double>(beats_total) / static_cast<double>(std::max<int64_t>(to - from, 1));
-    std::printf("note: spy_full_rate: %llu AXI4 write beats over crossings %lld to %lld and the drain, %.3f beats "
+    std::printf("note: %s: %llu AXI4 write beats over crossings %lld to %lld and the drain, %.3f beats "
                 "per crossing (line %d, status %.4f)\n",
-                static_cast<unsigned long long>(beats_total), static_cast<long long>(from),
+                name.c_str(), static_cast<unsigned long long>(beats_total), static_cast<long long>(from),
                 static_cast<long long>(to), per_crossing, line_beats, 1.0 / regs.lines);
+    std::printf("note: %s: %llu W beats accepted ahead of their AW (%llu bursts led by data), %llu after it\n",
+                name.c_str(), static_cast<unsigned long long>(mem_.leading_beats()),
+                static_cast<unsigned long long>(mem_.leading_bursts()),
+                static_cast<unsigned long long>(mem_.trailing_beats()));
     if (stats.truncated || stats.skipped)
-      fail("spy_full_rate: " + std::to_string(stats.truncated) + " frames truncated and " +
-           std::to_string(stats.skipped) + " skipped at full rate with 400 ns responses");
-    if (history.size() < 10 * regs.frames) fail("spy_full_rate: fewer than ten rings finished");
+      fail(name + ": " + std::to_string(stats.truncated) + " frames truncated and " + std::to_string(stats.skipped) +
+           " skipped at full rate with 400 ns responses");
+    if (history.size() < 10 * regs.frames) fail(name + ": fewer than ten rings finished");
+    if (stats.done != stats.opened || stats.lines_compared != stats.admitted)
+      fail(name + ": " + std::to_string(stats.done) + " of " + std::to_string(stats.opened) + " frames finished, " +
+           std::to_string(stats.lines_compared) + " of " + std::to_string(stats.admitted) + " lines compared");
+    if (name == "spy_wfirst" && mem_.leading_bursts() == 0)
+      fail("spy_wfirst: no burst had write data ahead of its AW, the case was not exercised");
+    if (name == "spy_afirst" && mem_.leading_beats() != 0)
+      fail("spy_afirst: W beats were accepted ahead of their AW with WREADY waiting for it");
+  } else if (name == "spy_lines1") {
+    // One-line frames take all ten write beats and two bursts of a
+    // crossing, so frames are skipped wherever the buffer says so. SPY_SKIPPED
+    // is not cleared, and its last read gives the count of the whole run.
+    regs.lines = 1;
+    regs.frames = 8;
+    mem_.set_write_backpressure(0, 0, 0);
+    spy_poll_clears_ = false;
+    spy_program(regs);
+    spy_control(regs);
+    spy_run_to(total);
+    spy_drain();
+    uint32_t skipped = read(ETN_SPY_SKIPPED);
+    finish();
+    std::printf("note: spy_lines1: %llu frames opened, %llu skipped (SPY_SKIPPED %u), %llu finished, %llu lines "
+                "compared, %llu bursts outstanding at most\n",
+                static_cast<unsigned long long>(stats.opened), static_cast<unsigned long long>(stats.skipped), skipped,
+                static_cast<unsigned long long>(stats.done), static_cast<unsigned long long>(stats.lines_compared),
+                static_cast<unsigned long long>(stats.max_outstanding));
+    if (skipped != std::min<uint64_t>(stats.skipped, kCounterMax))
+      fail("spy_lines1: SPY_SKIPPED " + std::to_string(skipped) + ", the model skipped " +
+           std::to_string(stats.skipped) + " frames");
+    if (stats.done != stats.opened || stats.lines_compared != stats.admitted)
+      fail(name + ": " + std::to_string(stats.done) + " of " + std::to_string(stats.opened) + " frames finished, " +
+           std::to_string(stats.lines_compared) + " of " + std::to_string(stats.admitted) + " lines compared");
+    if (stats.opened < 100) fail("spy_lines1: fewer than 100 frames opened");
   }
+}
+
+// =============================================================================
+// Spy interrupts on the irq pin
+// =============================================================================
+// Each spy bit is enabled alone and then all three, with irq compared in
+// every cycle and the bits cleared by the service routine. A line and a
+// status write each return SLVERR for SPY_ERR.
+void Bench::test_spy_irq() {
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  const etn::SpyStats& stats = spy_.stats();
+  mem_.set_write_latency(kSpyLatency);
+  mem_.set_write_backpressure(5, 5, 5);
+
+  etn::SpyRegs regs;
+  regs.enable = true;
+  regs.base = kSpyBase;
+  regs.stride = 16u * static_cast<uint32_t>(beats() + 1);
+  regs.lines = 6;
+  regs.frames = 4;
+  regs.stat_base = kSpyStatBase;
+
+  load(good_load());
+  set_run(true);
+  start_stream();
+  run_to(20);
+  write(ETN_IRQ_ENABLE, 0);
+  irq_check_ = true;
+  irq_service_ = true;
+  spy_program(regs);
+  spy_control(regs);
+
+  const uint32_t phases[] = {ETN_IRQ_SPY_START, ETN_IRQ_SPY_DONE, ETN_IRQ_SPY_ERR, kSpyIrq};
+  int64_t step = total / 5;
+  int injected = 0;
+  for (uint32_t enable : phases) {
+    write(ETN_IRQ_ENABLE, enable);
+    if (enable & ETN_IRQ_SPY_ERR) {
+      injected += 2;
+      std::vector<etn::SpyFrameInfo> open = spy_.unfinished();
+      uint32_t store = open.empty() ? 0 : (open.back().store + 2) % regs.frames;
+      mem_.inject_write_at(regs.base + (store * regs.lines + 1) * regs.stride, kRespSlverr);
+      spy_run_to(crossing() + step / 2);
+      open = spy_.unfinished();
+      store = open.empty() ? 0 : (open.back().store + 1) % regs.frames;
+      mem_.inject_write_at(regs.stat_base + 16u * store, kRespSlverr);
+      spy_run_to(crossing() + step / 2);
+    } else {
+      spy_run_to(crossing() + step);
+    }
+  }
+  spy_drain();
+
+  // service off, then every spy bit cleared at once
+  irq_service_ = false;
+  wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
+  write(ETN_IRQ_STATUS, kSpyIrq);
+  idle(20);
+  if (irq_) fail("spy_irq: irq high after every spy bit was cleared");
+  read(ETN_IRQ_STATUS);
+  finish();
+
+  irq_report(options_.test);
+  int errors = 0;
+  for (const etn::SpyFrameInfo& frame : spy_.history()) errors += (frame.werr ? 1 : 0) + (frame.status_error ? 1 : 0);
+  if (errors != injected)
+    fail("spy_irq: " + std::to_string(errors) + " write errors seen, " + std::to_string(injected) + " injected");
+  const uint32_t first = 4;
+  for (uint32_t bit = 0; bit < 3; ++bit)
+    if (irq_cleared_[first + bit] < 2)
+      fail("spy_irq: bit " + std::to_string(first + bit) + " cleared by the service fewer than twice");
+  if (irq_checked_ < 4 * irq_unsure_) fail("spy_irq: irq unsettled in more than a fifth of the compared cycles");
+  if (stats.done < 20) fail("spy_irq: fewer than 20 frames finished");
 }
 
 }  // namespace etna_tb
