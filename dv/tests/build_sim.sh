@@ -8,6 +8,7 @@
 # CONFIGURATION to F64_E16_D6_C4). The default configuration is also copied
 # to BUILD/etna_sim. The two arguments may come in either order. SIM_JOBS (4)
 # sets the Verilator and C++ jobs and SIM_OPT (-O2) the C++ optimisation.
+# COVERAGE=1 adds line and cover-point counting and the cover modules.
 
 set -euo pipefail
 
@@ -37,19 +38,26 @@ mkdir -p "$out"
     ls rtl/etn_*_if.sv rtl/*.sv rtl/sva/*.sv
   fi
   if [[ -f dv/macros/macros.f ]]; then cat dv/macros/macros.f; else ls dv/macros/*.sv; fi
+  if [[ ${COVERAGE:-0} == 1 ]]; then cat dv/cover/etn_cover.f; fi
 } | awk 'NF && !seen[$0]++' > "$out/sources.f"
 sources=(-f "$out/sources.f")
 
+# Coverage build
+coverage=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  coverage=(--coverage-line --coverage-user)
+fi
+
 opt=${SIM_OPT:--O2}
 verilator --cc --exe --build -j "${SIM_JOBS:-4}" \
-  --assert --x-initial unique --x-assign unique -O2 -Wno-fatal \
+  --assert --x-initial unique --x-assign unique -O2 -Wno-fatal "${coverage[@]}" \
   --top-module etn_top \
   -GFEATURES="$features" -GENGINES="$engines" -GDEPTH="$depth" -GCLASSES="$classes" \
   -CFLAGS "$opt -std=c++17 -Wall -DETN_FEATURES=$features -DETN_ENGINES=$engines -DETN_DEPTH=$depth -DETN_CLASSES=$classes -I$root/include -I$root/dv/model -I$root/dv/tb" \
   -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$opt OPT_GLOBAL=$opt" \
   --Mdir "$out" -o etna_sim \
   "${sources[@]}" \
-  dv/tb/etna_sim.cpp dv/tb/spy_tests.cpp dv/tb/play_tests.cpp dv/tb/mix_tests.cpp dv/tb/axi_mem.cpp dv/tb/axil_master.cpp dv/tb/stream_driver.cpp \
+  dv/tb/etna_sim.cpp dv/tb/spy_tests.cpp dv/tb/play_tests.cpp dv/tb/mix_tests.cpp dv/tb/cover_tests.cpp dv/tb/axi_mem.cpp dv/tb/axil_master.cpp dv/tb/stream_driver.cpp \
   dv/tb/checker.cpp dv/tb/model_image.cpp dv/model/etn_ref_model.cpp dv/model/etn_play_model.cpp dv/model/etn_spy_model.cpp
 
 if [[ $config == F64_E16_D6_C4 ]]; then

@@ -21,10 +21,19 @@ rtl=(
   dv/unit/bin_lane/etn_bin_lane_tb.sv
 )
 
+# Coverage build, with one data file per run
+coverage=()
+plusargs=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  coverage=(--coverage-line --coverage-user)
+  plusargs=(+verilator+coverage+file+"${out}.dat")
+  rtl+=(dv/cover/etn_bin_lane_cover.sv)
+fi
+
 mkdir -p "$(dirname "${out}")"
 verilator --binary --timing --assert -j 2 \
   --x-initial unique --x-assign unique \
-  -Wno-fatal -Wno-lint -Wno-style ${VERILATOR_EXTRA:-} \
+  -Wno-fatal -Wno-lint -Wno-style ${VERILATOR_EXTRA:-} "${coverage[@]}" \
   --top-module etn_bin_lane_tb -GFEATURES="${features}" -GSEED="${seed}" \
   --Mdir "${out}" -o etn_bin_lane_tb "${rtl[@]}" >"${out}.build.log" 2>&1 || {
   cat "${out}.build.log"
@@ -32,5 +41,5 @@ verilator --binary --timing --assert -j 2 \
   exit 1
 }
 
-"${out}/etn_bin_lane_tb" +verilator+rand+reset+2 +verilator+seed+"${seed}" | tee "${out}.log"
+"${out}/etn_bin_lane_tb" +verilator+rand+reset+2 +verilator+seed+"${seed}" "${plusargs[@]}" | tee "${out}.log"
 grep -q "^PASS" "${out}.log"

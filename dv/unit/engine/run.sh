@@ -27,10 +27,18 @@ rtl=(
   dv/unit/engine/etn_engine_tb.sv
 )
 
+# Coverage build, with one data file per run
+coverage=()
+plusargs=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  coverage=(--coverage-line --coverage-user)
+  plusargs=(+verilator+coverage+file+"${out}.dat")
+fi
+
 mkdir -p "$(dirname "${out}")"
 verilator --binary --timing --assert -j 2 \
   --x-initial unique --x-assign unique \
-  -Wno-fatal -Wno-lint -Wno-style ${VERILATOR_EXTRA:-} \
+  -Wno-fatal -Wno-lint -Wno-style ${VERILATOR_EXTRA:-} "${coverage[@]}" \
   --top-module etn_engine_tb -GFEATURES="${features}" -GDEPTH="${depth}" \
   --Mdir "${out}" -o etn_engine_tb "${rtl[@]}" >"${out}.build.log" 2>&1 || {
   cat "${out}.build.log"
@@ -38,5 +46,5 @@ verilator --binary --timing --assert -j 2 \
   exit 1
 }
 
-"${out}/etn_engine_tb" +verilator+rand+reset+2 +verilator+seed+"${seed}" +seed="${seed}" | tee "${out}.log"
+"${out}/etn_engine_tb" +verilator+rand+reset+2 +verilator+seed+"${seed}" +seed="${seed}" "${plusargs[@]}" | tee "${out}.log"
 grep -q "^PASS" "${out}.log"
