@@ -110,7 +110,8 @@ module etn_axil_sub
   end
 
   always_ff @(posedge clk) begin
-    if (wr_en) b_err <= wr_err;
+    if (!rst_n) b_err <= 1'b0;
+    else if (wr_en) b_err <= wr_err;
   end
 
   // Held address and data
@@ -145,15 +146,17 @@ module etn_axil_sub
     else if (s_axil_rready) r_pending <= 1'b0;
   end
 
+  // The read data and response are reset through an open gate, so the
+  // AXI4-Lite outputs are known from reset on, before the first read.
   etn_clock_gate u_r_gate (
       .clk (clk),
-      .en  (rd_en),
+      .en  (rd_en || !rst_n),
       .gclk(r_clk)
   );
 
   always_ff @(posedge r_clk) begin
-    r_err  <= rd_err;
-    r_data <= rd_data;
+    r_err  <= rst_n && rd_err;
+    r_data <= rst_n ? rd_data : '0;
   end
 
 endmodule : etn_axil_sub
