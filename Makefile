@@ -26,7 +26,7 @@ CELL_LIBS    := $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
                 $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz
 ELAB_BUILDS  := F64_E16_D6_C4 F16_E4_D4_C1
 
-.PHONY: all lint lint-verilator lint-slang elab test cases unit sim ort synth mutants formal clean
+.PHONY: all lint lint-verilator lint-slang elab test cases unit sim ort synth mutants formal coverage clean
 
 all: lint elab test
 
@@ -106,6 +106,16 @@ ort:
 	$(PYTHON) tools/ort_check.py $(BUILD)/cases/m160d6.json $(BUILD)/cases/bkg.evt $(BUILD)/scores.out
 
 # =============================================================================
+# Coverage
+# =============================================================================
+# The test list and the unit testbenches run again from instrumented builds in
+# their own folder, so the plain test target keeps its run time.
+COV_BUILD ?= $(BUILD)/coverage
+
+coverage: cases
+	JOBS=$(JOBS) bash dv/coverage/run_coverage.sh $(COV_BUILD) $(SEED) $(BUILD)/cases
+
+# =============================================================================
 # Synthesis (OpenROAD flow, ASAP7)
 # =============================================================================
 SYN_WORK ?= $(abspath $(BUILD)/syn)
@@ -114,16 +124,63 @@ SYN_ARGS  = DESIGN_CONFIG=$(abspath syn/config.mk) ETN_ROOT=$(CURDIR) \
             ETN_FEATURES=64 ETN_ENGINES=16 ETN_DEPTH=6 ETN_CLASSES=4 \
             WORK_HOME=$(SYN_WORK)
 
+# The flow only tracks the RTL files, so its earlier synthesis results are
+# removed first and a change in syn/ or an include is never missed. The cell
+# table and the timing both print before either can fail the target.
 synth:
 	@mkdir -p $(SYN_WORK)
+	cd $(SYN_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile $(SYN_ARGS) clean_synth
 	cd $(SYN_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile $(SYN_ARGS) NUM_CORES=$(JOBS) synth
-	$(PYTHON) syn/report.py --work $(SYN_WORK) --root .
-	@libs="$$(cd $(SYN_WORK) && $(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
+	@status=0; \
+	$(PYTHON) syn/report.py --work $(SYN_WORK) --root . || status=1; \
+	libs="$$(cd $(SYN_WORK) && $(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  $(SYN_ARGS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
 	ETN_LIBS="$$libs" ETN_SDC=$(abspath syn/constraint.sdc) \
 	ETN_NETLIST=$(SYN_WORK)/results/asap7/etn_top/base/1_2_yosys.v \
-	sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_WORK)/sta.log 2>&1; \
-	status=$$?; grep -v '^Warning' $(SYN_WORK)/sta.log; exit $$status
+	sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_WORK)/sta.log 2>&1 || status=1; \
+	grep -v '^Warning' $(SYN_WORK)/sta.log; \
+	exit $$status
+
+# =============================================================================
+# Layout and gate level (OpenROAD flow, ASAP7)
+# =============================================================================
+# The shipped build is too large to lay out on one workstation, so the
+# reduced build is laid out from the same config and SDC.
+.PHONY: pnr gate
+
+PNR_BUILD   ?= F16_E4_D4_C1
+PNR_WORK    ?= $(abspath $(BUILD)/pnr)
+PNR_RESULTS  = $(PNR_WORK)/results/asap7/etn_top/base
+pnr_size     = $(shell echo $(PNR_BUILD) | sed -E 's/F([0-9]+)_E([0-9]+)_D([0-9]+)_C([0-9]+)/ETN_FEATURES=\1 ETN_ENGINES=\2 ETN_DEPTH=\3 ETN_CLASSES=\4/')
+
+# With the 2 um halo of the config the macro placer leaves slivers of rows
+# that the power grid cannot reach, and the PDN step stops (PDN-0179).
+PNR_HALO    ?= 5 5
+
+PNR_ARGS     = DESIGN_CONFIG=$(abspath syn/config.mk) ETN_ROOT=$(CURDIR) $(pnr_size) \
+               WORK_HOME=$(PNR_WORK) MACRO_PLACE_HALO="$(PNR_HALO)"
+
+# The flow tracks only the RTL files, so earlier results are removed first.
+# PNR_RESUME=1 keeps them, to finish a run that stopped.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	$(if $(filter 1,$(PNR_RESUME)),,cd $(PNR_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_ARGS) clean_all)
+	cd $(PNR_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_ARGS) NUM_CORES=$(JOBS)
+	cd $(PNR_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_ARGS) \
+	  run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=pnr_sta > /dev/null
+	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK)
+
+# The routed netlist when the layout has finished, else the synthesized one
+GATE_NETLIST ?= $(firstword $(wildcard $(PNR_RESULTS)/6_final.v) $(PNR_RESULTS)/1_2_yosys.v)
+
+# Without a finished layout the flow's synthesis step runs first, which the
+# flow repeats only when an RTL file is newer than its netlist.
+gate:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	$(if $(wildcard $(PNR_RESULTS)/6_final.v),,cd $(PNR_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_ARGS) NUM_CORES=$(JOBS) synth)
+	bash dv/gate/run_gate.sh $(GATE_NETLIST) $(abspath $(BUILD)/gate) $(PNR_BUILD) $(SEED)
 
 # =============================================================================
 # Mutants
@@ -134,10 +191,10 @@ mutants:
 # =============================================================================
 # Formal
 # =============================================================================
-# The equivalence proof of planted fault m01. make mutants runs it too, as the
-# check of that row.
+# Every proof, four at a time. The equivalence proof of planted fault m01 is
+# run by make mutants as the check of its row, and here only when named.
 formal:
-	bash dv/formal/run_m01.sh $(BUILD)/formal_m01
+	FORMAL_JOBS=4 bash dv/formal/run_formal.sh $(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)
