@@ -160,3 +160,45 @@ Nothing was run for them at the time of the reading.
      - One rule, whatever RUN is: a phase-0 marker at an unexpected BX is
        counted, flagged and reloads BX. An off-phase marker changes no counter.
      - Top-level test ``orbit_bx``.
+
+3. Review of the spy and playback RTL
+=====================================
+
+A reading of the spy, playback and AXI4 port RTL after they were run at the
+top level found the cases below.
+
+.. list-table:: RTL review findings
+   :header-rows: 1
+   :widths: 6 8 30 28 28
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix, or reason for none
+     - Covered by
+   * - DR-16
+     - high
+     - The port presented the W beats of a spy burst only after its AW had
+       been accepted. A subordinate that raises AWREADY only with WVALID, as
+       AXI4 allows, never accepts the AW, so the spy and every frame stall.
+     - W beats go to the pins in burst order whether or not their AW has been
+       accepted, and AW and W keep the same burst order.
+     - Top-level runs ``spy_wfirst`` (AWREADY waits for WVALID), ``spy_wlast``
+       (AWREADY waits for the last W beat) and ``spy_afirst`` (WREADY waits
+       for the AW), each at the full-capture load with no truncated or
+       skipped frame. ``spy_wfirst`` stalls on the design before the fix.
+       Spy and port checkers (W leading AW, WLAST on beat AWLEN + 1) and the
+       ``axi_port`` proofs of ``make formal``.
+   * - DR-17
+     - high
+     - Round-robin read arbitration gave a model load half of the reads, so
+       playback at 400 ns lost 689 crossings during a load and 147 after its
+       commit in ``all_at_once``.
+     - Playback reads take precedence at the port. The loader takes the read
+       slots that playback leaves, and one slot is kept for a waiting loader
+       read so that a load always finishes.
+     - Top-level runs ``play_load`` and ``all_at_once`` (contiguous lines at
+       400 ns, no playmiss in the whole run, where ``play_load`` gave 830 on
+       the design before the fix), ``play_load_enable`` and ``play_load_strided`` (the
+       load commits beside strided playback at 375 ns). The playmiss of the
+       strided case is rule 3 of the interface specification, section 11.4.

@@ -816,8 +816,8 @@ is issued while 16 reads and 32 lines are in flight, which covers 400 ns of
 read latency at one line per crossing. With strided lines, one line per read
 covers 375 ns for lines that do not cross a 4 KB boundary. A line split at
 4 KB takes two of the 16 reads, and at that latency it delays every later line
-by one read, so those lines can miss their crossings. A longer latency gives playmiss crossings but never a hang or
-a lost crossing. A full-mode spy frame can be played back with PLAY_STRIDE
+by one read, so those lines can miss their crossings. A longer latency gives
+playmiss crossings but never a hang or a lost crossing. A full-mode spy frame can be played back with PLAY_STRIDE
 equal to its line pitch, 16 x (BEATS + 1). The word beat is not read.
 
 11.3 Meeting of the units
@@ -828,3 +828,27 @@ the AXI4 port moves BEATS read beats and one write beat per crossing. A frame
 that started in full mode before the switch stays in full mode to its end. A
 model load while playback runs uses the reads that playback leaves, as
 section 9.3 gives. A reset abandons every frame, line and read of both units.
+
+11.4 Rules for software
+-----------------------
+
+The budgets above hold only inside the rules below. Outside a rule the block
+still accepts one event per crossing and releases every word at its time, and
+the cost is counted (playmiss crossings with ERR_PLAY and PLAY_ERR, or skipped
+spy frames with SPY_SKIPPED and SPY_ERR). The following table gives each rule
+with the outcome measured outside it by ``make test``.
+
+==== ============================================ ===============================================
+Rule Condition for no lost crossing or frame      Outside the rule (run of ``make test``)
+==== ============================================ ===============================================
+1    Strided playback at up to 375 ns read        stride 0x537 at 375 ns: 625 of 1,366
+     latency needs frame lines that do not        crossings playmiss (play_strided_split)
+     cross a 4 KB boundary.
+2    Full spy capture needs SPY_LINES of 2 or     SPY_LINES 1 at 400 ns: 179 frames skipped,
+     more.                                        every finished frame complete (spy_lines1)
+3    A model load beside playback keeps every     strided lines at 375 ns: 3,519 of about
+     crossing only with contiguous lines at up    3,695 crossings during the load and 99 after
+     to 400 ns. Load with playback disabled       it playmiss, load time 36,954 cycles
+     otherwise.                                   (play_load_strided)
+==== ============================================ ===============================================
+
