@@ -265,16 +265,48 @@ module etn_formal_spy_frame
     assume (release_crossings >= 4'd4 && release_crossings <= 4'(T_RELEASE / XING_CYCLES));
   end
 
-  // The reach task follows one fixed trace, a frame of one line written as
-  // soon as the word arrives, which keeps its cover search short.
+  // The deep tasks hold SPY_LINES at DEEP and release every word 4 crossings
+  // after admission, so that two frames of one line, or one of two lines,
+  // end within their depth. With frames of one line AWREADY and WREADY are
+  // held high as well, because the solver does not reach the second status
+  // beat in time with them free. Write responses stay free.
+`ifdef DEEP
+  always_comb begin
+    if (!first) begin
+      assume (release_crossings == 4'd4 && spy_lines == FRAME_LINES_W'(`DEEP));
+      if (`DEEP == 1) assume (m_axi_awready && m_axi_wready);
+    end
+  end
+`endif
+
+  // The reach tasks follow one fixed trace, frames written as soon as the
+  // word arrives, which keeps their cover search short. The wrap trace fills
+  // a ring of two stores twice. The full trace holds WREADY low, so the
+  // buffer fills, a frame of two lines is truncated and the next skipped.
 `ifdef REACH
+`ifdef WRAP
+  localparam logic [FRAME_COUNT_W-1:0] ReachFrames = FRAME_COUNT_W'(2);
+`else
+  localparam logic [FRAME_COUNT_W-1:0] ReachFrames = FRAME_COUNT_W'(1);
+`endif
+`ifdef FULL
+  localparam logic [FRAME_LINES_W-1:0] ReachLines = FRAME_LINES_W'(2);
+`else
+  localparam logic [FRAME_LINES_W-1:0] ReachLines = FRAME_LINES_W'(1);
+`endif
+
   always_comb begin
     if (!first) begin
       assume (rst_n && spy_en && !spy_score && !spy_park_mode && !playback);
-      assume (spy_lines == FRAME_LINES_W'(1) && spy_frames == FRAME_COUNT_W'(1));
+      assume (spy_lines == ReachLines && spy_frames == ReachFrames);
       assume (spy_base == '0 && spy_stride == '0 && spy_stat_base == '0);
-      assume (release_crossings == 4'd4 && m_axi_awready && m_axi_wready);
+      assume (release_crossings == 4'd4 && m_axi_awready);
       assume (m_axi_bvalid == (aw_count != '0 && w_count != '0));
+`ifdef FULL
+      assume (!m_axi_wready);
+`else
+      assume (m_axi_wready);
+`endif
     end
   end
 `endif
@@ -283,13 +315,24 @@ module etn_formal_spy_frame
   // Reachability
   // ===========================================================================
   // Traces that show the properties above are not vacuous
-  logic status_beat;
+  logic       status_beat;
+  logic [2:0] statuses;
 
   assign status_beat = u_spy.u_etn_spy_sva.status_beat;
+
+  // Status beats written since reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) statuses <= '0;
+    else if (status_beat && statuses != '1) statuses <= statuses + 1'b1;
+  end
 
   always_comb begin
     if (!first && rst_n) begin
       r_status : cover (status_beat);
+      r_lap_second :
+      cover (status_beat && statuses == 3'd3 && spy_frames == FRAME_COUNT_W'(2) && !spy_park_mode);
+      r_truncate : cover (u_spy.u_capture.truncate);
+      r_skip : cover (u_spy.u_capture.skip);
     end
   end
 

@@ -7,10 +7,11 @@
 # OUTDIR defaults to build/formal. Every task of dv/formal/latency.sby,
 # tree_path.sby, spy_frame*.sby, axi_port*.sby and play_buffer*.sby runs
 # unless proofs are named (file:task or m01). The m01 proof runs only when
-# named, because make mutants runs it as the check of its row. FORMAL_JOBS (4) limits the solver runs at once, FORMAL_TIMEOUT (900)
-# the seconds of each proof and FORMAL_M01_TIMEOUT (1800) those of the m01
-# group. One line is printed per proof, and the exit status is 0 only when
-# every proof passed.
+# named, because make mutants runs it as the check of its row. FORMAL_JOBS
+# (4) limits the solver runs at once, FORMAL_TIMEOUT (1800) the seconds of
+# each proof and FORMAL_M01_TIMEOUT (1800) those of the m01 group. One line
+# is printed per proof, and the exit status is 0 only when every proof
+# passed.
 
 set -uo pipefail
 
@@ -21,11 +22,11 @@ out=${1:-build/formal}
 shift || true
 selected=("$@")
 jobs=${FORMAL_JOBS:-4}
-limit=${FORMAL_TIMEOUT:-900}
+limit=${FORMAL_TIMEOUT:-1800}
 m01_limit=${FORMAL_M01_TIMEOUT:-1800}
 export TMPDIR=${TMPDIR:-/tmp}
 
-for tool in yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla sby python3 timeout; do
+for tool in yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla btormc btorsim sby python3 timeout; do
   if ! command -v "$tool" > /dev/null; then
     echo "run_formal.sh: missing tool $tool"
     echo "FAIL formal not run"

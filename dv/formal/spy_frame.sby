@@ -3,20 +3,32 @@
 # =============================================================================
 
 [tasks]
-frame_f16 frame
-held_f16 held
-reach_f16 reach
+frame_f16 frame proof
+deep_l1_f16 deep proof
+deep_l2_f16 deep proof
+held_f16 held proof
+reach_f16 reach cover
+wrap_f16 wrap cover
+full_f16 full cover
 
 [options]
-~reach: mode bmc
+proof: mode bmc
+cover: mode cover
 frame: depth 56
+deep: depth 64
 held: depth 50
-reach: mode cover
 reach: depth 56
+wrap: depth 86
+full: depth 876
+full: skip 850
 
 [engines]
-~reach: abc bmc3
+frame: abc bmc3
+deep: abc bmc3
+held: abc bmc3
 reach: smtbmc yices
+wrap: btor btormc
+full: btor btormc
 
 [script]
 --pycode-begin--
@@ -24,8 +36,10 @@ features = {"f16": 16, "f24": 24, "f64": 64}[(task or "frame_f16").split("_")[-1
 links = " ".join("rtl/etn_" + name + ".sv" for name in
                  ("pkg", "time_if", "feat_if", "meta_if", "word_if", "csr_if", "axi_rd_if",
                   "axi_wr_if", "clock_gate", "and_or3", "ram_1r1w", "fifo"))
-reach = " -D REACH" if (task or "").startswith("reach") else ""
-output(f"read_slang --no-synthesis-define -D FORMAL{reach} --top etn_formal_spy_frame -G FEATURES={features}"
+defines = {"deep_l1": " -D DEEP=1", "deep_l2": " -D DEEP=2", "reach": " -D REACH",
+           "wrap": " -D REACH -D WRAP", "full": " -D REACH -D FULL"}
+defines = defines.get((task or "frame_f16").rsplit("_", 1)[0], "")
+output(f"read_slang --no-synthesis-define -D FORMAL{defines} --top etn_formal_spy_frame -G FEATURES={features}"
        f" {links} -f dv/macros/macros.f rtl/etn_spy_capture.sv rtl/etn_spy_writer.sv rtl/etn_spy.sv"
        " rtl/etn_axi_port.sv rtl/sva/etn_spy_sva.sv dv/formal/etn_formal_spy_frame.sv")
 --pycode-end--
@@ -37,10 +51,15 @@ groups = {
     "frame": "f_frame_lines f_tracked f_desc_before_fill",
     "held": "f_aw_held f_w_held f_w_last f_aw_after_w f_pairs_tracked",
 }
+groups["deep_l1"] = groups["deep_l2"] = groups["frame"]
+covers = {"reach": "r_status", "wrap": "r_lap_second", "full": "r_truncate r_skip"}
 group = (task or "frame_f16").rsplit("_", 1)[0]
-if group == "reach":
+if group in covers:
     output("chformal -assert -remove")
-    output("select -assert-count 1 t:$check r:FLAVOR=cover %i")
+    names = covers[group].split()
+    keep = " ".join(f"*/{name}" for name in names) + " %u" * (len(names) - 1)
+    output(f"chformal -cover -remove */* {keep} %d")
+    output(f"select -assert-count {len(names)} t:$check r:FLAVOR=cover %i")
 else:
     names = groups[group].split()
     keep = " ".join(f"*/*.{name}" for name in names) + " %u" * (len(names) - 1)
