@@ -448,7 +448,9 @@ ignored. A write with both LOAD and ABORT set acts as ABORT only.
 
 Reads are INCR bursts of 1 to 16 beats of 16 bytes that never cross a 4 KB
 boundary or a line end. The loader uses ARID 0 and playback ARID 1. At most 16
-reads are outstanding in total, from the AR handshake to the beat with RLAST.
+reads are outstanding in total. At the port a read counts from its AR
+handshake up to and including the cycle after its beat with RLAST, so a read
+that ends in cycle t frees its place for an AR handshake in cycle t + 2.
 Responses of one ID return in order. Beats with an ID of no source are
 dropped. A request shown on the pins is held unchanged until ARREADY, and a
 source may withdraw a request that has not been shown.
@@ -464,7 +466,11 @@ playback the loader keeps up to 16 reads outstanding.
 
 The loader uses the reads and read data cycles that playback leaves.
 Playback moves BEATS read beats per crossing, so a load beside it runs at the
-rest of the read data rate. With strided lines at 375 ns playback holds about
+rest of the read data rate. The port does not limit the loader's share of the
+16 places while playback runs. A subordinate that returns read data in the
+order of the AR handshakes therefore delays a playback read by up to 16 beats
+for every loader read accepted before it, and where playback keeps only a few
+reads in flight (small FEATURES) that delay can exceed its buffer margin. With strided lines at 375 ns playback holds about
 15 reads, and a load then proceeds about one read at a time, one read latency
 per burst of up to 16 beats. Its beats then also delay playback read data,
 and playback at that latency has no margin for the delay, so most crossings
@@ -776,9 +782,9 @@ of the frame before it was issued.
 
 **Buffered lines.** A line whose last beat is accepted at the pins in cycle t
 is buffered from cycle t + 2 on, and a read whose last beat is accepted in
-cycle t no longer counts as outstanding from cycle t + 1. A line with any beat returned with SLVERR or
-DECERR is buffered as an error line. Buffered lines are counted at cycle 0 of
-every crossing.
+cycle t no longer counts as an outstanding playback read from cycle t + 1. A
+line with any beat returned with SLVERR or DECERR is buffered as an error
+line. Buffered lines are counted at cycle 0 of every crossing.
 
 **Source switch.** The event input switches to playback at cycle 0 of the
 first crossing, at or after the lock crossing, in which the enable has been
@@ -847,8 +853,10 @@ Rule Condition for no lost crossing or frame      Outside the rule (run of ``mak
 2    Full spy capture needs SPY_LINES of 2 or     SPY_LINES 1 at 400 ns: 179 frames skipped,
      more.                                        every finished frame complete (spy_lines1)
 3    A model load beside playback keeps every     strided lines at 375 ns: 3,519 of about
-     crossing only with contiguous lines at up    3,695 crossings during the load and 99 after
-     to 400 ns. Load with playback disabled       it playmiss, load time 36,954 cycles
-     otherwise.                                   (play_load_strided)
+     crossing only at the default build with      3,695 crossings during the load and 99 after
+     contiguous lines at up to 400 ns. Load with  it playmiss, load time 36,954 cycles
+     playback disabled otherwise.                 (play_load_strided). F16_E4_D4_C1 with
+                                                  contiguous lines at 400 ns: playmiss
+                                                  crossings (play_load_f16)
 ==== ============================================ ===============================================
 
