@@ -105,6 +105,17 @@ spy_reset           reset with writes outstanding, access and re-arm in the
                     first cycle after reset
 spy_full_rate       full mode at 9 of 10 beats per crossing, responses at
                     400 ns, no backpressure, 15 rings
+spy_wfirst          spy_full_rate with AWREADY held until write data of the
+                    burst is presented, so W leads AW
+spy_afirst          spy_full_rate with WREADY held until the AW of the burst
+                    is accepted
+spy_wlast           spy_full_rate with AWREADY held until the last W beat of
+                    the burst is accepted
+spy_lines1          one-line frames in full mode, above the write budget:
+                    skipped frames and SPY_SKIPPED as the model decides
+spy_irq             each spy interrupt enabled alone and then all three, irq
+                    compared in every cycle, bits cleared by the service,
+                    SLVERR on a line and on a status write
 play_contig         contiguous frames at 400 ns over several rings
 play_strided        strided frames at 375 ns
 play_slow           read latency above the cover: playmiss, ERR_PLAY,
@@ -113,16 +124,355 @@ play_toggle         disable with reads in flight, enable with a new base
 play_rerr           SLVERR on one playback read
 play_park           park mode over a ring wrap
 play_invalid        stored all-zero features replay as a valid event
-play_load           model load sharing the 16 reads with playback
+play_load           model load during contiguous playback at 400 ns: no
+                    playmiss in the run, load time printed, at most 15
+                    playback reads while a loader read waits
+play_load_strided   model load during strided playback at 375 ns: the load
+                    commits, load time and playmiss count printed, then a
+                    load with playback disabled while both wait for reads
+play_load_enable    playback enabled while the loader holds all 16 reads
+play_load_f16       play_load at F16_E4_D4_C1, a known issue: loader reads
+                    ahead of a playback read delay its data past the buffer
+                    margin, and 37 crossings are playmiss
+play_strided_split  strided frames at 375 ns with stride 0x537, some lines
+                    split at 4 KB: playmiss and ERR_PLAY as the model gives
+play_irq            each playback interrupt enabled alone and then all three,
+                    irq compared in every cycle, read errors for PLAY_ERR
 play_reset          reset with reads outstanding, access in the first cycle
 play_spy            spy frames while playback is the source (scores mode),
                     and a full-mode frame played back as a round trip
 all_at_once         playback at 400 ns, spy, a second load, backpressure on
-                    every channel and register traffic, 20,000 crossings
+                    every channel and register traffic, 20,000 crossings, no
+                    playmiss, load time printed
 long_random         random event errors, marker faults, loads, aborts, spy
                     and playback changes and resets on a fixed seed
 =================== ==========================================================
 
+The memory model of the testbench takes a ready policy for each write channel
+(``--awready random|wvalid|wlast`` and ``--wready random|aw``). It pairs W
+beats that lead their AW with the AWs in order, checks WLAST on beat
+AWLEN + 1, and stops the run when a request waits 2,000 cycles for the other
+channel. The irq runs compare the pin in every cycle with the enabled bits of
+IRQ_STATUS, and skip a cycle only while an event or clear of an enabled bit
+may still land.
+
 Spy runs also run on F16_E4_D4_C1 and F64_E16_D8_C4, and playback runs on
 F16_E4_D4_C1 and F32_E5_D5_C2. The model self-tests (dv/model/test_ref_model
 and dv/model/test_spy_model) run with the unit testbenches.
+
+6. Formal proofs
+================
+
+``make formal`` runs dv/formal/run_formal.sh, which runs every SymbiYosys
+proof of the project with four solver runs at a time and gives each proof
+1800 s. The script prints one line per proof with its depth, result and run
+time, and it fails when a proof fails, is undecided, runs out of time or
+leaves a log that cannot be read. The equivalence proof of planted fault m01
+(dv/formal/m01.rst) is run by ``make mutants`` as the check of its row, and by
+run_formal.sh only when it is named.
+
+The proofs are listed in the following table. Depths are solver steps. The
+latency and playback proofs run with ``multiclock on`` because of the clock
+gates, so one core cycle is two steps there, and the other proofs take one
+step a cycle. A cover task passes when every cover point is reached within
+its depth.
+
+======================== ======================== =============== ====================== ====== ========
+Proof                    Size                     Engine          Depth                  Result Time (s)
+======================== ======================== =============== ====================== ====== ========
+latency seq_e4_d4        ENGINES 4, DEPTH 4       smtbmc yices    unbounded, induction 8 PASS   5
+latency seq_e5_d5        ENGINES 5, DEPTH 5       smtbmc yices    unbounded, induction 8 PASS   6
+latency seq_e8_d4        ENGINES 8, DEPTH 4       smtbmc yices    unbounded, induction 8 PASS   8
+latency seq_e16_d6       ENGINES 16, DEPTH 6      smtbmc yices    unbounded, induction 8 PASS   6
+latency seq_e16_d8       ENGINES 16, DEPTH 8      smtbmc yices    unbounded, induction 8 PASS   5
+latency reach_e4_d4      ENGINES 4, DEPTH 4       smtbmc yices    cover, 120             PASS   157
+tree_path lane_f16       FEATURES 16              smtbmc yices    unbounded, induction 9 PASS   66
+tree_path lane_f24       FEATURES 24              smtbmc yices    unbounded, induction 9 PASS   129
+tree_path level_f16      FEATURES 16              smtbmc yices    unbounded, induction 3 PASS   8
+tree_path level_f64      FEATURES 64              smtbmc yices    unbounded, induction 3 PASS   56
+tree_path lemma          127 cuts                 smtbmc bitwuzla unbounded, induction 2 PASS   9
+axi_port held            port alone               abc pdr         unbounded, pdr         PASS   76
+axi_port route           port alone               abc pdr         unbounded, pdr         PASS   22
+axi_port count           port alone               smtbmc yices    unbounded, induction 6 PASS   23
+axi_port burst           port alone               smtbmc yices    unbounded, induction 6 PASS   77
+axi_port reach           port alone               smtbmc yices    cover, 40              PASS   61
+play_buffer handover_f16 FEATURES 16              abc pdr         unbounded, pdr         PASS   27
+play_buffer account_f16  FEATURES 16              smtbmc yices    unbounded, induction 8 PASS   12
+play_buffer reach_f16    FEATURES 16              smtbmc yices    cover, 160             PASS   230
+spy_frame frame_f16      FEATURES 16              abc bmc3        bounded, 56            PASS   263
+spy_frame deep_l1_f16    FEATURES 16, SPY_LINES 1 abc bmc3        bounded, 64            PASS   619
+spy_frame deep_l2_f16    FEATURES 16, SPY_LINES 2 abc bmc3        bounded, 64            PASS   635
+spy_frame held_f16       FEATURES 16              abc bmc3        bounded, 50            PASS   165
+spy_frame reach_f16      FEATURES 16              smtbmc yices    cover, 56              PASS   126
+spy_frame wrap_f16       FEATURES 16              btor btormc     cover, 86              PASS   7
+spy_frame full_f16       FEATURES 16              btor btormc     cover, 876             PASS   630
+======================== ======================== =============== ====================== ====== ========
+
+The run times were measured by dv/formal/run_formal.sh on a shared eight-core
+machine under load, task by task, so they vary from run to run. The result of
+the whole target on the shipped tree is given in the README with the command
+that measured it.
+
+6.1 Constant latency
+--------------------
+
+The latency proof is cut at the input of etn_latency_seq. The sequencer is
+read with its bound checker etn_latency_seq_sva, and FORMAL defined gives the
+checker its rules for the timebase and the words. The timebase follows
+etn_event_in. It reads unlocked, phase 0 and crossing 0 from the cycle after a
+reset cycle until lock, lock may come at any phase and crossing, and then the
+phase counts 0 to 9 and the crossing number steps at phase 0. Words may
+arrive in any pattern, each at phase t_word mod 10 with the tag xseq minus
+t_word div 10. Reset is free after the first cycle.
+
+Under these rules three properties are proved without bound. The word valid
+is high exactly at phase 0 of the crossing that lies 9 crossings after the
+tag of a word that arrived since the last reset (``f_release_schedule``), its
+tag is xseq minus 9 (``f_release_tag``), and the rate counter strobe equals
+the word valid (``f_rate_mirror``). A word of crossing n therefore leaves 90
+cycles after phase 0 of crossing n, and no other word leaves. The model
+tables do not enter the sequencer. The induction closes with the stage
+invariants of dv/formal/etn_latency_seq_proof.sv. The five sizes give arrival
+phases 8, 0, 9, 2 and 4, which take both forms of the release read, and the
+reach task shows a release after 89 steps.
+
+The input side of the cut is asserted in simulation only. ``a_input_slot``
+and ``a_input_fresh`` in etn_latency_seq_sva check that the decision delivers
+each word in that window with a fresh tag, and the testbench checks every
+release cycle against the reference model. ``a_release_schedule`` is the
+concurrent form of ``f_release_schedule``. A proof of the whole top level at
+F16_E4_D4_C1 with abc pdr did not finish in 20 minutes and is not part of
+``make formal``.
+
+6.2 Tree path
+-------------
+
+The tree path proof has three parts. In the lane part, etn_ram_sp is replaced
+by dv/formal/etn_ram_sp_table.sv, whose cut rows are taken from a free table
+of 127 cuts for each beat by the cut row rule of the interface
+specification. For any table, any feature, any beat and free reads of the
+other beats, the bin b of a tracked beat has c[b-1] < x <= c[b], where the
+left bound is dropped for bin 0 and the right bound for bin 127. No sorted
+order is assumed for this part.
+
+The lemma part reads no design unit. For a list whose neighbours never
+decrease, a bin with that bracket satisfies bin <= k exactly when
+x <= c[k], for every k from 0 to 126. Padding with 32767 and distinct cuts
+are special cases of the list. The level part proves for etn_tree_level with
+etn_bin_select, any node and any bins, that the branch goes left exactly when
+the selected bin is at most the node cut or the feature index is at or above
+FEATURES. A node cut of 127 always goes left.
+
+Together the parts give, for any sorted table, the branch of
+``feature <= cut``, with a feature equal to its cut going left. The table
+write path, the RAM wrapper and its macro models, the bank between lane and
+level, and the path address of levels below the root are not in the proof.
+The lane and engine testbenches and the top-level runs cover them. The bound
+checker of the lane carries the tie rule as ``a_tie_left`` at every step. The
+bracket and the lemma need the whole cut table, which no bound checker sees,
+so in simulation they rest on the lane testbench.
+
+6.3 AXI4 port
+-------------
+
+The port proofs read etn_axi_port alone with its bound checker. The sources
+are free but hold a request once the pins have shown it, the spy sends W only
+after its own AW, keeps at most 3 bursts ahead and 32 outstanding, and the
+subordinate answers only IDs with reads outstanding and sends B only after
+both the AW and the WLAST of the burst. Under these rules it is proved without
+bound that AR, AW and W hold valid and payload until ready, that the accepted
+AR belongs to the source it was granted to, that every R beat reaches the
+source of its ID in the next cycle and no other, and the same for B, that at
+most 16 reads and 32 write bursts are outstanding, and that WLAST falls on
+beat AWLEN + 1 with W leading or following its AW. The reach task shows W
+ahead of its AW, 16 reads outstanding and 32 writes outstanding.
+
+6.4 Playback buffer
+-------------------
+
+The playback proofs read etn_playback at FEATURES 16. The memory side only
+bounds totals (never more beats than requested, 1 to 16 beats a read, the
+last beat closes the last read). It is proved without bound that reserved
+lines never exceed 32, that buffered plus owed lines never exceed reserved
+lines, that reserved less buffered lines equals the lines in flight, that a
+handed line carries BEATS beats in its beat window, and that playmiss is set
+exactly when a take finds no usable line, so every line taken is handed over
+or counted as playmiss once. Which line's data is handed over is not proved,
+and ``a_debt_bound`` is checked in simulation only.
+
+6.5 Spy frames
+--------------
+
+The spy-frame proofs read etn_spy at FEATURES 16 with SPY_LINES 1 to 3,
+SPY_FRAMES 1 or 2, SPY_PARK 0 or 1, addresses inside one 4 KB page, words
+released 4 to 9 crossings after admission and write responses only for
+outstanding bursts. The frame property (a finished frame holds exactly the
+crossings of its status record, with consecutive crossing numbers and a line
+count equal to the lines written) is proved by bounded model checking only:
+to 56 cycles with free settings and handshakes, which covers the first frame,
+and to 64 cycles for a second one-line frame with ready held high and for one
+two-line frame with free handshakes. No unbounded proof was found. Truncation
+and a skipped frame are reached by the cover task full_f16 at cycles 863 and
+873, far beyond the proof depths, so the property is not proved on a
+truncated or skipped frame, on a second frame under back-pressure or on a
+three-line frame. The top-level spy runs check every frame against the spy
+model in simulation.
+
+7. Coverage
+===========
+
+7.1 Measurement
+---------------
+
+``make coverage`` builds every configuration of dv/tests/tests.txt and the
+unit testbenches again with Verilator line and cover-property counting
+(``--coverage-line --coverage-user``), in $(BUILD)/coverage, so the builds of
+``make test`` stay uninstrumented. It runs the whole list and the unit
+testbenches with the arguments and seed of ``make test``, merges the data
+files with verilator_coverage and reports with dv/coverage/report.py. The
+instrumented builds also carry the cover modules of dv/cover, listed in
+dv/cover/etn_cover.f and bound into the units they observe.
+
+The target fails when any of these holds:
+
+* a run or a unit testbench fails, other than a run flagged known,
+* a run or a unit testbench leaves no data file, or the merge fails,
+* a line of the data, of the exclusion list or of a cover module cannot be
+  parsed,
+* the shipped RTL is below 90 % of its lines or of its branches,
+* a cover point is missed, or has no data, and is not excluded,
+* an exclusion matches no point.
+
+7.2 Counting
+------------
+
+The shipped RTL is the file list rtl/etn_top.f. The bound checkers of
+rtl/etn_sva.f are reported apart and are not part of the target, and the
+cover modules and RAM macro models are not reported. The interfaces, the
+package and the top level hold no procedural code and carry no points.
+
+Verilator 5.052 gives every block a line point with the source lines it
+spans. The arms of an if with an else, each elsif, and each case item are
+line points of their own. An if without an else has two branch points, the
+written arm and the missing else, and every ``?:`` has two branch points.
+A continuous assignment carries no point unless it holds a ``?:``. The
+report counts from these points as given in the following table. Points are
+summed over instances, parameter sets and runs.
+
+========== =================================================================
+Figure     Counted
+========== =================================================================
+lines      every source line named by a line or branch point, hit when any
+           of those points is hit
+branches   every arm of every decision: the if and else arms of every if,
+           the else included where it is not written, every elsif, every
+           case item and default, and both arms of every ``?:``
+========== =================================================================
+
+``verilator_coverage --write-info`` writes BRDA records only for source lines
+that hold two or more points, so its lcov data leaves out case items and
+elsif arms on lines of their own, and it reports cover properties as lines.
+It is not used for the figures.
+
+Every exclusion is a row of dv/coverage/exclusions.txt with its reason. Code
+under ```ifdef SYNTHESIS`` (the clock gate and AND-OR cells) and generate
+branches that no tested build elaborates (the RAM tiling for other macro
+shapes) are not compiled into the simulation, carry no points and need no
+row. The rows are listed in the following table.
+
+================================= =============================================
+Excluded                          Reason
+================================= =============================================
+pick_kind in etn_ram_sp and       constant functions run at elaboration only,
+etn_ram_1r1w, update_masks in     folded into the parameters they set
+etn_crc32, low_bits, block and
+map_of_blocks in etn_regs
+================================= =============================================
+
+7.3 Cover points
+----------------
+
+The cover points are cover properties in the modules of dv/cover. The report
+reads their counts from the merged data file, because ``get_coverage()``
+returns 0 in Verilator. They are listed in the following table.
+
+======================== ===================== ============================================
+Cover point              Module                Event
+======================== ===================== ============================================
+event_valid              etn_top_cover         word released with status valid
+event_short              etn_top_cover         word released with status short
+event_long               etn_top_cover         word released with status long
+event_late               etn_top_cover         word released with status late
+event_missing            etn_top_cover         word released with status missing
+event_playmiss           etn_top_cover         word released with status playmiss
+event_extra              etn_top_cover         extra event counted
+event_stray              etn_top_cover         stray beat counted
+tlast_early              etn_top_cover         event closed as short by tlast on beat
+                                               BEATS-2, one beat early
+feature_equals_cut_first etn_bin_lane_cover    feature equal to the cut compared at step 0,
+                                               padding cut excluded
+feature_equals_cut_last  etn_bin_lane_cover    the same at step 6
+score_full_max           etn_top_cover         valid word with MODEL set and a score of
+                                               +131071
+score_full_min           etn_top_cover         the same with a score of -131072
+load_ok                  etn_top_cover         load ended with cause OK
+load_slverr              etn_top_cover         cause SLVERR
+load_decerr              etn_top_cover         cause DECERR
+load_crc                 etn_top_cover         cause CRC
+load_header              etn_top_cover         cause HEADER
+load_length              etn_top_cover         cause LENGTH
+load_abort               etn_top_cover         cause ABORT
+load_param               etn_top_cover         cause PARAM
+load_slverr_mid          etn_top_cover         SLVERR on a loader beat after BEATS good
+                                               beats of the image
+loader_split_4k          etn_top_cover         loader burst of fewer than 16 beats ending
+                                               on a 4 KB boundary, the next loader burst
+                                               starting there
+play_split_4k            etn_top_cover         playback line read as two bursts, split at
+                                               4 KB
+spy_split_4k             etn_top_cover         full spy line written as two bursts, split
+                                               at 4 KB
+reads_16                 etn_top_cover         16 reads outstanding, AR to RLAST
+writes_32                etn_top_cover         32 bursts waiting for their response, WLAST
+                                               to B
+spy_truncated            etn_spy_capture_cover frame truncated
+spy_skipped              etn_top_cover         frame not opened (SPY_SKIPPED)
+spy_park_wrap            etn_spy_capture_cover parked frame opened in the last store of a
+                                               ring of two or more, after a parked frame
+playmiss_late            etn_playback_cover    line taken before it was buffered
+playmiss_error           etn_playback_cover    buffered error line taken
+source_to_play           etn_top_cover         STATUS.PLAY_SRC rises
+source_to_stream         etn_top_cover         STATUS.PLAY_SRC falls
+reset_reads              etn_top_cover         reset after a cycle with reads outstanding
+reset_writes             etn_top_cover         reset after a cycle with write responses
+                                               outstanding
+reset_stream             etn_top_cover         reset after a stream beat, locked
+reset_load               etn_top_cover         reset during a load
+reset_spy                etn_top_cover         reset with SPY_BUSY set
+reset_play               etn_top_cover         reset with PLAY_BUSY set
+reset_first_write        etn_top_cover         register write half accepted in the first
+                                               cycle after a reset that cut any of the
+                                               above
+reset_first_read         etn_top_cover         the same for a register read
+reset_first_marker       etn_top_cover         the same for the orbit marker
+======================== ===================== ============================================
+
+The reset points start in the last cycle before reset, so the power-on reset,
+which the testbench holds from its first cycle, matches none of them.
+
+7.4 Runs for holes
+------------------
+
+Runs written to reach a hole are in the last section of dv/tests/tests.txt
+and in dv/tb/cover_tests.cpp. They are checked against the reference model
+like every other run and are part of ``make test``. They are listed in the
+following table.
+
+=================== ==========================================================
+Run                 Case
+=================== ==========================================================
+cover_reset_marker  reset with a load and the stream in flight, then the
+                    orbit marker that locks the timebase again, a STATUS read
+                    and a SPY_LINES write, all in the first cycle with
+                    ``rst_n`` high
+=================== ==========================================================
