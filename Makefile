@@ -112,8 +112,12 @@ ort:
 # their own folder, so the plain test target keeps its run time.
 COV_BUILD ?= $(BUILD)/coverage
 
-coverage: cases
-	JOBS=$(JOBS) bash dv/coverage/run_coverage.sh $(COV_BUILD) $(SEED) $(BUILD)/cases
+# The cases are made again in the coverage folder, because make test writes
+# its own copy at the same time in CI.
+coverage:
+	@mkdir -p $(COV_BUILD)/cases
+	bash tools/gen_cases.sh $(COV_BUILD)/cases
+	JOBS=$(JOBS) bash dv/coverage/run_coverage.sh $(COV_BUILD) $(SEED) $(COV_BUILD)/cases
 
 # =============================================================================
 # Synthesis (OpenROAD flow, ASAP7)
