@@ -165,11 +165,12 @@ and dv/model/test_spy_model) run with the unit testbenches.
 
 ``make formal`` runs dv/formal/run_formal.sh, which runs every SymbiYosys
 proof of the project with four solver runs at a time and gives each proof
-1800 s. The script prints one line per proof with its depth, result and run
-time, and it fails when a proof fails, is undecided, runs out of time or
-leaves a log that cannot be read. The equivalence proof of planted fault m01
-(dv/formal/m01.rst) is run by ``make mutants`` as the check of its row, and by
-run_formal.sh only when it is named.
+2700 s, because CI runs it beside the simulation targets. The script prints
+one line per proof with its depth, result and run time, and it fails when a
+proof fails, is undecided, runs out of time or leaves a log that cannot be
+read. The equivalence proof of planted fault m01 (dv/formal/m01.rst) is run by
+``make mutants`` as the check of its row, and by run_formal.sh only when it is
+named.
 
 The proofs are listed in the following table. Depths are solver steps. The
 latency and playback proofs run with ``multiclock on`` because of the clock

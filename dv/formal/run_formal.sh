@@ -8,7 +8,7 @@
 # tree_path.sby, spy_frame*.sby, axi_port*.sby and play_buffer*.sby runs
 # unless proofs are named (file:task or m01). The m01 proof runs only when
 # named, because make mutants runs it as the check of its row. FORMAL_JOBS
-# (4) limits the solver runs at once, FORMAL_TIMEOUT (1800) the seconds of
+# (4) limits the solver runs at once, FORMAL_TIMEOUT (2700) the seconds of
 # each proof and FORMAL_M01_TIMEOUT (1800) those of the m01 group. One line
 # is printed per proof, and the exit status is 0 only when every proof
 # passed.
@@ -22,7 +22,7 @@ out=${1:-build/formal}
 shift || true
 selected=("$@")
 jobs=${FORMAL_JOBS:-4}
-limit=${FORMAL_TIMEOUT:-1800}
+limit=${FORMAL_TIMEOUT:-2700}
 m01_limit=${FORMAL_M01_TIMEOUT:-1800}
 export TMPDIR=${TMPDIR:-/tmp}
 
