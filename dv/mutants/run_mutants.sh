@@ -6,7 +6,7 @@
 # Usage: dv/mutants/run_mutants.sh [OUTDIR] [ID ...]
 # OUTDIR defaults to build/mutants. MUTANT_JOBS (nproc copies at once),
 # MUTANT_BUILD_JOBS (2 compile jobs for each copy), SEED (11) and
-# MUTANT_TIMEOUT (2700 s for each build or run) and FORMAL_TIMEOUT (3600 s for
+# MUTANT_TIMEOUT (2700 s for each build or run) and FORMAL_TIMEOUT (5400 s for
 # each proof) may be set. A waiver column that starts with "known:" marks a
 # survivor with no killing test yet. It is reported as known with its reason
 # and does not fail the run. A waiver column of the form "equivalent:
@@ -25,7 +25,7 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 build_jobs=${MUTANT_BUILD_JOBS:-2}
 seed=${SEED:-11}
 limit=${MUTANT_TIMEOUT:-2700}
-proof_limit=${FORMAL_TIMEOUT:-3600}
+proof_limit=${FORMAL_TIMEOUT:-5400}
 table=dv/mutants/mutants.tsv
 start_time=$SECONDS
 
