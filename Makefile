@@ -148,43 +148,53 @@ synth:
 # =============================================================================
 # Layout and gate level (OpenROAD flow, ASAP7)
 # =============================================================================
-# The shipped build is too large to lay out on one workstation, so the
-# reduced build is laid out from the same config and SDC.
+# The shipped build is past 40,000 cells, so make pnr lays it out unit by
+# unit, each at the shipped size from the one config and SDC. UNIT=name lays
+# out one unit, and make -j N pnr runs N units side by side.
 .PHONY: pnr gate
 
-PNR_BUILD   ?= F16_E4_D4_C1
+PNR_UNITS   := event_in binning bin_bank engine score_reduce decision latency_seq \
+               model_loader spy playback axi_port regs
+UNIT        ?=
 PNR_WORK    ?= $(abspath $(BUILD)/pnr)
-PNR_RESULTS  = $(PNR_WORK)/results/asap7/etn_top/base
-pnr_size     = $(shell echo $(PNR_BUILD) | sed -E 's/F([0-9]+)_E([0-9]+)_D([0-9]+)_C([0-9]+)/ETN_FEATURES=\1 ETN_ENGINES=\2 ETN_DEPTH=\3 ETN_CLASSES=\4/')
+PNR_CORES   ?= $(JOBS)
 
 # With the 2 um halo of the config the macro placer leaves slivers of rows
 # that the power grid cannot reach, and the PDN step stops (PDN-0179).
 PNR_HALO    ?= 5 5
 
-PNR_ARGS     = DESIGN_CONFIG=$(abspath syn/config.mk) ETN_ROOT=$(CURDIR) $(pnr_size) \
-               WORK_HOME=$(PNR_WORK) MACRO_PLACE_HALO="$(PNR_HALO)"
+pnr_args     = DESIGN_CONFIG=$(abspath syn/config.mk) ETN_ROOT=$(CURDIR) ETN_UNIT=$(1) \
+               WORK_HOME=$(PNR_WORK)/$(1) MACRO_PLACE_HALO="$(PNR_HALO)"
+
+pnr: $(addprefix pnr-,$(if $(UNIT),$(UNIT),$(PNR_UNITS)))
 
 # The flow tracks only the RTL files, so earlier results are removed first.
 # PNR_RESUME=1 keeps them, to finish a run that stopped.
-pnr:
+pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }
-	@mkdir -p $(PNR_WORK)
-	$(if $(filter 1,$(PNR_RESUME)),,cd $(PNR_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_ARGS) clean_all)
-	cd $(PNR_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_ARGS) NUM_CORES=$(JOBS)
-	cd $(PNR_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_ARGS) \
+	@test -n "$(filter $*,$(PNR_UNITS))" || { echo "unknown unit $*, units: $(PNR_UNITS)"; exit 1; }
+	@mkdir -p $(PNR_WORK)/$*
+	$(if $(filter 1,$(PNR_RESUME)),,cd $(PNR_WORK)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile $(call pnr_args,$*) clean_all)
+	cd $(PNR_WORK)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile $(call pnr_args,$*) NUM_CORES=$(PNR_CORES)
+	cd $(PNR_WORK)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile $(call pnr_args,$*) \
 	  run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=pnr_sta > /dev/null
-	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK)
+	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK)/$* --design etn_$*
 
-# The routed netlist when the layout has finished, else the synthesized one
-GATE_NETLIST ?= $(firstword $(wildcard $(PNR_RESULTS)/6_final.v) $(PNR_RESULTS)/1_2_yosys.v)
+# The gate-level checks run on the synthesized netlist of the reduced build,
+# which the flow's synthesis step makes in its own folder.
+GATE_BUILD   ?= F16_E4_D4_C1
+GATE_WORK    ?= $(abspath $(BUILD)/gate_syn)
+gate_size     = $(shell echo $(GATE_BUILD) | sed -E 's/F([0-9]+)_E([0-9]+)_D([0-9]+)_C([0-9]+)/ETN_FEATURES=\1 ETN_ENGINES=\2 ETN_DEPTH=\3 ETN_CLASSES=\4/')
+GATE_ARGS     = DESIGN_CONFIG=$(abspath syn/config.mk) ETN_ROOT=$(CURDIR) $(gate_size) WORK_HOME=$(GATE_WORK)
+GATE_NETLIST ?= $(GATE_WORK)/results/asap7/etn_top/base/1_2_yosys.v
 
-# Without a finished layout the flow's synthesis step runs first, which the
-# flow repeats only when an RTL file is newer than its netlist.
+# The flow repeats its synthesis only when an RTL file is newer than its
+# netlist.
 gate:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }
-	@mkdir -p $(PNR_WORK)
-	$(if $(wildcard $(PNR_RESULTS)/6_final.v),,cd $(PNR_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_ARGS) NUM_CORES=$(JOBS) synth)
-	bash dv/gate/run_gate.sh $(GATE_NETLIST) $(abspath $(BUILD)/gate) $(PNR_BUILD) $(SEED)
+	@mkdir -p $(GATE_WORK)
+	cd $(GATE_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile $(GATE_ARGS) NUM_CORES=$(JOBS) synth
+	bash dv/gate/run_gate.sh $(GATE_NETLIST) $(abspath $(BUILD)/gate) $(GATE_BUILD) $(SEED)
 
 # =============================================================================
 # Mutants

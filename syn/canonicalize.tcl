@@ -15,3 +15,9 @@ if {[llength $wrappers] > 0} {
   hierarchy -top $::env(DESIGN_NAME)
 }
 puts "canonicalize.tcl: inlined [llength $wrappers] etn_and_or3 modules"
+
+# A unit laid out alone has interface ports named like csr.run, which the
+# placer and the SDC cannot name, so they become csr_run
+if {$::env(DESIGN_NAME) ne "etn_top"} {
+  yosys rename -unescape $::env(DESIGN_NAME)/x:*
+}

@@ -3,8 +3,16 @@
 # =============================================================================
 
 export PLATFORM         = asap7
+
+# One unit of the shipped build is laid out when ETN_UNIT names it (for
+# example ETN_UNIT=engine), else the whole block
+export ETN_UNIT        ?=
+ifeq ($(ETN_UNIT),)
 export DESIGN_NAME      = etn_top
-export DESIGN_NICKNAME  = etn_top
+else
+export DESIGN_NAME      = etn_$(ETN_UNIT)
+endif
+export DESIGN_NICKNAME  = $(DESIGN_NAME)
 
 export ETN_ROOT        ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
 export VERILOG_FILES    = $(addprefix $(ETN_ROOT)/,$(shell grep -v '^\s*\#' $(ETN_ROOT)/rtl/etn_top.f | grep -v '^\s*$$'))
@@ -16,7 +24,14 @@ export ETN_FEATURES    ?= 64
 export ETN_ENGINES     ?= 16
 export ETN_DEPTH       ?= 6
 export ETN_CLASSES     ?= 4
+ifeq ($(ETN_UNIT),)
 export VERILOG_TOP_PARAMS = FEATURES $(ETN_FEATURES) ENGINES $(ETN_ENGINES) DEPTH $(ETN_DEPTH) CLASSES $(ETN_CLASSES)
+else
+# A unit takes the shipped build from its parameter defaults, and its
+# interface ports become flat ports that canonicalize.tcl renames
+export VERILOG_TOP_PARAMS =
+export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
+endif
 export SDC_FILE         = $(ETN_ROOT)/syn/constraint.sdc
 
 # Front end and mapping
@@ -57,3 +72,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY    ?= 0.45
+
+# The bin banks drive 2,688 bin outputs from about 1,100 um2 of cells, so
+# their core is sized by the pin count, about 0.15 um of edge a pin
+ifeq ($(ETN_UNIT),bin_bank)
+export CORE_UTILIZATION = 10
+endif

@@ -2,7 +2,9 @@
 # constraint.sdc : Etna-BDT timing constraints, 400 MHz core clock
 # =============================================================================
 
-current_design etn_top
+# The design is etn_top, or one unit when a unit is laid out alone
+set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "etn_top"}]
+current_design $design
 
 set clk_name      core_clock
 set clk_port_name clk
@@ -38,3 +40,92 @@ set_output_delay -min [expr {$clk_period * $out_min_pct}] -clock $io_clock_name 
 # because they must be low in every cycle in which rst_n is low.
 set rst_max_pct 0.10
 set_input_delay -max [expr {$clk_period * $rst_max_pct}] -clock $io_clock_name [get_ports rst_n]
+
+# =============================================================================
+# Unit port budgets
+# =============================================================================
+# A unit laid out alone is timed at its own ports. A path between two units
+# is split at the boundary: the output delay of the driving unit leaves
+# (period - delay) to its own side and the input delay of the receiving unit
+# leaves (period - delay) to its side. Every other port keeps half the period
+# at each end, which the registered boundaries meet with margin. The rows
+# below are the paths that pass through a unit from an input to an output
+# without a register, and the ends of those paths, so each chain of units adds
+# up to one period at most.
+proc unit_budget {direction pattern max_delay} {
+  set sense [expr {$direction eq "input" ? "input" : "output"}]
+  set ports [get_ports -quiet -filter "direction == $sense" $pattern]
+  if {[llength $ports] == 0} {
+    error "constraint.sdc: no port matches $pattern in [current_design]"
+  }
+  set_${direction}_delay -max $max_delay -clock io_clock $ports
+}
+
+switch -- $design {
+  etn_axi_port {
+    # read request, source to pins: source 800, port 450, pins 1250
+    unit_budget input  {loader_rd_ar* play_rd_ar*}                         800
+    # grant back to the source: source 800, port 700, source 1000
+    unit_budget output {loader_rd_arready loader_rd_arshown}               1000
+    unit_budget output {play_rd_arready play_rd_arshown}                   1000
+    # read data from registers, the receiver keeps 2000
+    unit_budget output {loader_rd_r* play_rd_r*}                           2000
+    # write address queue: port 500, spy 500, port 1500
+    unit_budget output spy_wr_awready                                      2000
+    unit_budget input  {spy_wr_awvalid spy_wr_awaddr* spy_wr_awlen*}       1000
+    # write data, spy to pins: spy 1000, port 250, pins 1250
+    unit_budget input  {spy_wr_wvalid spy_wr_wdata* spy_wr_wlast}          1000
+    # write ready, pins to the spy's output stage: pins 1250, port 200, spy 1050
+    unit_budget output spy_wr_wready                                       1050
+  }
+  etn_model_loader {
+    unit_budget output {axi_arvalid axi_araddr* axi_arlen*}                1700
+    unit_budget input  {axi_arready axi_arshown}                           1500
+    unit_budget input  {axi_rvalid axi_rdata* axi_rresp* axi_rlast}        500
+    # command pulses decoded from the AXI4-Lite pins: pins 1250, registers
+    # 500, loader 250 to the done and error pulses, registers 500
+    unit_budget input  {csr_load_req csr_abort_req}                        1750
+    unit_budget output {csr_load_done csr_load_err}                        500
+  }
+  etn_playback {
+    unit_budget output {axi_arvalid axi_araddr* axi_arlen*}                1700
+    unit_budget input  {axi_arready axi_arshown}                           1500
+    unit_budget input  {axi_rvalid axi_rdata* axi_rresp* axi_rlast}        500
+    # settings from register flops, busy back to the registers: 500, 800, 1200
+    unit_budget input  {csr_play_en csr_play_lines* csr_play_frames*}      500
+    unit_budget output csr_play_busy                                       1200
+    # orbit pin to the source flag: pins 1250, event input 250, playback
+    # 300, registers 700
+    unit_budget input  play_start                                          1500
+    unit_budget output csr_play_src                                        700
+    # source select to the event input and back: 700, 850, 950
+    unit_budget output play_source                                         1800
+    unit_budget input  play_take                                           1550
+  }
+  etn_event_in {
+    # BX and orbit counts follow the orbit pin and the orbit length: pins
+    # 1250 or registers 500, event input 500 or 1250, registers 750
+    unit_budget input  csr_orbit_len*                                      500
+    unit_budget output {csr_orbit* csr_bx*}                               750
+    unit_budget input  play_source                                         700
+    unit_budget output play_take                                           950
+    unit_budget output play_start                                          1000
+  }
+  etn_regs {
+    unit_budget output {csr_orbit_len* csr_play_en csr_play_lines* csr_play_frames*} 2000
+    unit_budget input  {csr_orbit* csr_bx*}                               1750
+    unit_budget input  csr_play_busy                                       1300
+    unit_budget input  csr_play_src                                        1800
+    unit_budget output {csr_load_req csr_abort_req csr_prescale_wr*}      750
+    unit_budget input  {csr_load_done csr_load_err}                        2000
+  }
+  etn_decision {
+    unit_budget input  csr_prescale_wr*                                    1750
+  }
+  etn_spy {
+    unit_budget input  axi_awready                                         500
+    unit_budget output {axi_awvalid axi_awaddr* axi_awlen*}                1500
+    unit_budget output {axi_wvalid axi_wdata* axi_wlast}                   1500
+    unit_budget input  axi_wready                                          1450
+  }
+}
