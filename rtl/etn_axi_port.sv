@@ -57,11 +57,15 @@ module etn_axi_port
   localparam int SliceCountW = $clog2(SliceDepth + 1);
 
   localparam logic [OutstW-1:0] PlayLimit = OutstW'(AXI_MAX_OUTST - 1);
+  localparam logic [OutstW-1:0] LoaderLimit = OutstW'(2);
 
   // ---------------------------------------------------------------------------
   // Read arbitration
   // ---------------------------------------------------------------------------
   logic              room;
+  logic [OutstW-1:0] loader_outstanding;
+  logic              loader_capped;
+  logic              loader_waits;
   logic              play_capped;
   logic              pick_loader;
   logic              pick_play;
@@ -74,12 +78,17 @@ module etn_axi_port
   logic              r_done;
   logic              r_play_done;
 
-  // Playback goes first, but never takes its sixteenth read from a waiting
-  // loader read, which therefore goes out after at most 15 playback reads.
+  // While playback is enabled a loader read goes out only while fewer than two
+  // are outstanding, so at most 32 loader beats return ahead of a playback read.
+  // Playback goes first, but never takes its sixteenth read from a loader
+  // read that may go, which therefore goes out after at most 15 playback reads.
   assign room = (outstanding != OutstW'(AXI_MAX_OUTST));
-  assign play_capped = loader_rd.arvalid && (play_outstanding == PlayLimit);
+  assign loader_outstanding = outstanding - play_outstanding;
+  assign loader_capped = play_rd.enabled && (loader_outstanding >= LoaderLimit);
+  assign loader_waits = loader_rd.arvalid && !loader_capped;
+  assign play_capped = loader_waits && (play_outstanding == PlayLimit);
   assign pick_play = room && play_rd.arvalid && !play_capped;
-  assign pick_loader = room && loader_rd.arvalid && !pick_play;
+  assign pick_loader = room && loader_waits && !pick_play;
 
   // The source request drives the pins directly, so a read issued by the
   // loader before an error reaches the bus in the next cycle and none is left

@@ -5,6 +5,7 @@
 interface etn_axi_rd_if;
   import etn_pkg::*;
 
+  logic                  enabled;
   logic                  arvalid;
   logic                  arready;
   logic                  arshown;
@@ -16,6 +17,7 @@ interface etn_axi_rd_if;
   logic                  rlast;
 
   modport mgr(
+      output enabled,
       output arvalid,
       input arready,
       input arshown,
@@ -27,6 +29,7 @@ interface etn_axi_rd_if;
       input rlast
   );
   modport sub(
+      input enabled,
       input arvalid,
       output arready,
       output arshown,

@@ -295,6 +295,7 @@ module etn_model_loader
     end
   end
 
+  assign axi.enabled = 1'b0;
   assign axi.arvalid = ar_valid;
   assign axi.araddr  = {ar_addr, 4'd0};
   assign axi.arlen   = AXI_LEN_W'(ar_len);

@@ -425,6 +425,7 @@ module etn_playback
     end
   end
 
+  assign axi.enabled = live;
   assign axi.arvalid = ar_show;
   assign axi.araddr = {ar_addr_q, 4'd0};
   assign axi.arlen = AXI_LEN_W'(ar_len_q);

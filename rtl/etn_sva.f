@@ -12,3 +12,4 @@ rtl/sva/etn_playback_sva.sv
 rtl/sva/etn_regs_sva.sv
 rtl/sva/etn_score_reduce_sva.sv
 rtl/sva/etn_spy_sva.sv
+rtl/sva/etn_write_pairing.sv

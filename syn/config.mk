@@ -78,3 +78,17 @@ export PLACE_DENSITY    ?= 0.45
 ifeq ($(ETN_UNIT),bin_bank)
 export CORE_UTILIZATION = 10
 endif
+
+# Units with RAM macros get a fixed core, because the utilization rule leaves
+# no room for the macro halos. The engine's leaf RAM is 166.6 um tall, and
+# binning holds 64 macros.
+ETN_CORE_SIDE_engine   = 220
+ETN_CORE_SIDE_binning  = 340
+ETN_CORE_SIDE_event_in = 90
+ETN_CORE_SIDE_playback = 110
+ETN_CORE_SIDE := $(ETN_CORE_SIDE_$(ETN_UNIT))
+ifneq ($(ETN_CORE_SIDE),)
+export CORE_UTILIZATION =
+export DIE_AREA  = 0 0 $(ETN_CORE_SIDE) $(ETN_CORE_SIDE)
+export CORE_AREA = 5 5 $(shell expr $(ETN_CORE_SIDE) - 5) $(shell expr $(ETN_CORE_SIDE) - 5)
+endif

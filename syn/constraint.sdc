@@ -64,7 +64,7 @@ proc unit_budget {direction pattern max_delay} {
 switch -- $design {
   etn_axi_port {
     # read request, source to pins: source 800, port 450, pins 1250
-    unit_budget input  {loader_rd_ar* play_rd_ar*}                         800
+    unit_budget input  {loader_rd_ar* play_rd_ar* loader_rd_enabled play_rd_enabled} 800
     # grant back to the source: source 800, port 700, source 1000
     unit_budget output {loader_rd_arready loader_rd_arshown}               1000
     unit_budget output {play_rd_arready play_rd_arshown}                   1000
@@ -79,7 +79,7 @@ switch -- $design {
     unit_budget output spy_wr_wready                                       1050
   }
   etn_model_loader {
-    unit_budget output {axi_arvalid axi_araddr* axi_arlen*}                1700
+    unit_budget output {axi_arvalid axi_araddr* axi_arlen* axi_enabled}    1700
     unit_budget input  {axi_arready axi_arshown}                           1500
     unit_budget input  {axi_rvalid axi_rdata* axi_rresp* axi_rlast}        500
     # command pulses decoded from the AXI4-Lite pins: pins 1250, registers
@@ -88,7 +88,7 @@ switch -- $design {
     unit_budget output {csr_load_done csr_load_err}                        500
   }
   etn_playback {
-    unit_budget output {axi_arvalid axi_araddr* axi_arlen*}                1700
+    unit_budget output {axi_arvalid axi_araddr* axi_arlen* axi_enabled}    1700
     unit_budget input  {axi_arready axi_arshown}                           1500
     unit_budget input  {axi_rvalid axi_rdata* axi_rresp* axi_rlast}        500
     # settings from register flops, busy back to the registers: 500, 800, 1200

@@ -12,6 +12,7 @@ module etn_formal_axi_port
     input logic                  loader_arvalid,
     input logic [AXI_ADDR_W-1:0] loader_araddr,
     input logic [ AXI_LEN_W-1:0] loader_arlen,
+    input logic                  play_enabled,
     input logic                  play_arvalid,
     input logic [AXI_ADDR_W-1:0] play_araddr,
     input logic [ AXI_LEN_W-1:0] play_arlen,
@@ -57,9 +58,11 @@ module etn_formal_axi_port
   logic                m_axi_rready;
   logic                m_axi_bready;
 
+  assign loader_rd.enabled = 1'b0;
   assign loader_rd.arvalid = loader_arvalid;
   assign loader_rd.araddr  = loader_araddr;
   assign loader_rd.arlen   = loader_arlen;
+  assign play_rd.enabled   = play_enabled;
   assign play_rd.arvalid   = play_arvalid;
   assign play_rd.araddr    = play_araddr;
   assign play_rd.arlen     = play_arlen;
@@ -183,7 +186,7 @@ module etn_formal_axi_port
   assign r_source   = (m_axi_rid == ID_PLAY);
   assign reads_out  = u_port.u_etn_axi_port_sva.queue_fill;
   assign writes_out = u_port.u_etn_axi_port_sva.writes_out;
-  assign pair_ahead = u_port.u_etn_axi_port_sva.pair_ahead;
+  assign pair_ahead = u_port.u_etn_axi_port_sva.u_pairing.pair_ahead;
 
   // ===========================================================================
   // Assumptions
@@ -224,15 +227,21 @@ module etn_formal_axi_port
   // oldest of them may belong to W bursts already finished, which the
   // checker then holds as W bursts ahead.
   localparam int AwQueue = 2;
+  localparam int Pairs = 16;
+  localparam int PairsW = $clog2(Pairs);
 
   logic [          1:0] aw_queued;
   logic                 port_b_spy;
   int                   in_flight;
   logic [AXI_LEN_W-1:0] aw_queue_len[AwQueue];
+  logic [AXI_LEN_W-1:0] pair_len    [  Pairs];
+  logic [   PairsW-1:0] pair_head;
 
   assign aw_queued  = 2'(u_port.u_aw_slice.count);
   assign port_b_spy = u_port.b_spy;
   assign in_flight  = u_port.u_etn_axi_port_sva.in_flight;
+  assign pair_len   = u_port.u_etn_axi_port_sva.u_pairing.pair_len;
+  assign pair_head  = u_port.u_etn_axi_port_sva.u_pairing.pair_head;
 
   for (genvar j = 0; j < AwQueue; j++) begin : g_aw_queue
     assign aw_queue_len[j] = AXI_LEN_W'(u_port.u_aw_slice.store[1'(u_port.u_aw_slice.rd_ptr + 1'(j))][3:0]);
@@ -246,11 +255,13 @@ module etn_formal_axi_port
           (!u_port.ar_held || int'(u_port.outstanding) < AXI_MAX_OUTST));
       h_reads_split :
       assert (reads_out[0] >= 0 && reads_out[1] >= 0 && reads_out[0] + reads_out[1] == in_flight);
+      h_play_reads :
+      assert (int'(u_port.play_outstanding) == reads_out[1] + int'(u_port.r_play_done));
       h_writes : assert (int'(spy_out) == writes_out + int'(aw_queued) + int'(port_b_spy));
       h_ahead :
       assert (pair_ahead == int'(spy_ahead) - int'(aw_queued) && aw_queued <= 2'(AwQueue) &&
           u_port.u_aw_slice.wr_ptr == 1'(u_port.u_aw_slice.rd_ptr + 1'(aw_queued)));
-      h_beat : assert (u_port.u_etn_axi_port_sva.write_beat == int'(spy_beat));
+      h_beat : assert (u_port.u_etn_axi_port_sva.u_pairing.write_beat == int'(spy_beat));
       h_source :
       assert (spy_ahead <= CountW'(SpyAhead) && spy_out <= CountW'(SPY_MAX_BURSTS) &&
           spy_ahead <= spy_out && (spy_ahead == '0 ? spy_beat == '0 : spy_beat <= spy_len[spy_head]));
@@ -264,9 +275,7 @@ module etn_formal_axi_port
         h_source_len : assert (spy_len[spy_head+SpyQueueW'(i)] < AXI_LEN_W'(AXI_MAX_BEATS));
       end
       if (!first && rst_n && i < pair_ahead) begin
-        h_pair_len :
-        assert (u_port.u_etn_axi_port_sva.pair_len[u_port.u_etn_axi_port_sva.pair_head + 4'(i)]
-            == spy_len[spy_head + SpyQueueW'(i)]);
+        h_pair_len : assert (pair_len[pair_head+PairsW'(i)] == spy_len[spy_head+SpyQueueW'(i)]);
       end
     end
   end
@@ -277,8 +286,7 @@ module etn_formal_axi_port
       if (!first && rst_n && j < int'(aw_queued)) begin
         h_queued_len :
         assert (j + pair_ahead < 0 ?
-            u_port.u_etn_axi_port_sva.pair_len[u_port.u_etn_axi_port_sva.pair_head + 4'(j)]
-            == aw_queue_len[j] :
+            pair_len[pair_head + PairsW'(j)] == aw_queue_len[j] :
             spy_len[spy_head + SpyQueueW'(j + pair_ahead)] == aw_queue_len[j]);
       end
     end
@@ -293,6 +301,7 @@ module etn_formal_axi_port
       r_w_leads : cover (pair_ahead < 0);
       r_reads_full : cover (in_flight == AXI_MAX_OUTST);
       r_writes_full : cover (writes_out == SPY_MAX_BURSTS);
+      r_loader_capped : cover (u_port.loader_capped && loader_arvalid && play_arvalid);
     end
   end
 

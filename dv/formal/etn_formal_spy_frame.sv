@@ -150,9 +150,11 @@ module etn_formal_spy_frame
       .axi     (spy_wr)
   );
 
+  assign loader_rd.enabled = 1'b0;
   assign loader_rd.arvalid = 1'b0;
   assign loader_rd.araddr  = '0;
   assign loader_rd.arlen   = '0;
+  assign play_rd.enabled   = 1'b0;
   assign play_rd.arvalid   = 1'b0;
   assign play_rd.araddr    = '0;
   assign play_rd.arlen     = '0;

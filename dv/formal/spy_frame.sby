@@ -41,7 +41,7 @@ defines = {"deep_l1": " -D DEEP=1", "deep_l2": " -D DEEP=2", "reach": " -D REACH
 defines = defines.get((task or "frame_f16").rsplit("_", 1)[0], "")
 output(f"read_slang --no-synthesis-define -D FORMAL{defines} --top etn_formal_spy_frame -G FEATURES={features}"
        f" {links} -f dv/macros/macros.f rtl/etn_spy_capture.sv rtl/etn_spy_writer.sv rtl/etn_spy.sv"
-       " rtl/etn_axi_port.sv rtl/sva/etn_spy_sva.sv dv/formal/etn_formal_spy_frame.sv")
+       " rtl/etn_axi_port.sv rtl/sva/etn_write_pairing.sv rtl/sva/etn_spy_sva.sv dv/formal/etn_formal_spy_frame.sv")
 --pycode-end--
 prep -top etn_formal_spy_frame
 flatten

@@ -16,6 +16,7 @@ module etn_axi_port_sva
     input logic [AXI_DATA_W-1:0] loader_rdata,
     input logic [           1:0] loader_rresp,
     input logic                  loader_rlast,
+    input logic                  play_enabled,
     input logic                  play_arvalid,
     input logic                  play_arready,
     input logic                  play_arshown,
@@ -233,59 +234,59 @@ module etn_axi_port_sva
   end
 
   // ---------------------------------------------------------------------------
+  // Loader reads beside playback
+  // ---------------------------------------------------------------------------
+  // A read counts up to and including the cycle after its RLAST beat. A
+  // request already on the pins when playback is enabled is not a new one.
+  localparam int LoaderShare = 2;
+
+  int   loader_reads;
+  logic loader_ar_new;
+  logic loader_bounded;
+
+  assign loader_reads = queue_fill[0] +
+      int'(r_pin_valid_q && r_pin_id_q == ID_LOADER && r_pin_last_q);
+  assign loader_ar_new = m_axi_arvalid && !ar_wait_q && m_axi_arid == ID_LOADER;
+  assign loader_bounded = !(play_enabled && loader_ar_new) || loader_reads < LoaderShare;
+
+  // ---------------------------------------------------------------------------
   // Write bursts at the pins
   // ---------------------------------------------------------------------------
-  // W may lead AW. Bursts are paired in order through one queue, which holds
-  // AWLEN of the AWs ahead while pair_ahead is positive and the beat count,
-  // less one, of the finished W bursts ahead while it is negative.
+  // W may lead AW. Bursts are paired in order.
   localparam int Pairs = 16;
-  localparam int PairsW = $clog2(Pairs);
 
-  logic [AXI_LEN_W-1:0] pair_len     [Pairs];
-  logic [   PairsW-1:0] pair_head;
   int                   pair_ahead;
   int                   pair_fill;
   int                   write_beat;
   int                   writes_out;
-  logic                 w_end;
   logic                 w_known;
   logic [AXI_LEN_W-1:0] w_len;
-  logic                 aw_push;
-  logic                 w_push;
-  logic                 pair_pop;
+  logic [AXI_LEN_W-1:0] head_len;
   logic                 aw_matches;
   logic                 w_last_right;
 
-  assign w_end = w_done && m_axi_wlast;
-  assign pair_fill = (pair_ahead < 0) ? -pair_ahead : pair_ahead;
-
-  // AWLEN of the W burst on the pins, when its AW is known
-  assign w_known = (pair_ahead > 0) || (pair_ahead == 0 && aw_done);
-  assign w_len = (pair_ahead > 0) ? pair_len[pair_head] : m_axi_awlen;
-
-  assign aw_push = aw_done && (pair_ahead > 0 || (pair_ahead == 0 && !w_end));
-  assign w_push = w_end && (pair_ahead < 0 || (pair_ahead == 0 && !aw_done));
-  assign pair_pop = (aw_done && pair_ahead < 0) || (w_end && pair_ahead > 0);
-
-  // An AW behind its W burst matches the beats sent, or those sent so far
-  assign aw_matches = !aw_done || pair_ahead > 0 ||
-      (pair_ahead < 0 ? m_axi_awlen == pair_len[pair_head] : write_beat <= int'(m_axi_awlen));
-  assign w_last_right = !w_done || !w_known || (m_axi_wlast == (write_beat == int'(w_len)));
+  etn_write_pairing #(
+      .PAIRS(Pairs)
+  ) u_pairing (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .aw_done     (aw_done),
+      .awlen       (m_axi_awlen),
+      .w_done      (w_done),
+      .wlast       (m_axi_wlast),
+      .pair_ahead  (pair_ahead),
+      .pair_fill   (pair_fill),
+      .write_beat  (write_beat),
+      .w_known     (w_known),
+      .w_len       (w_len),
+      .head_len    (head_len),
+      .aw_matches  (aw_matches),
+      .w_last_right(w_last_right)
+  );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pair_head  <= '0;
-      pair_ahead <= 0;
-      write_beat <= 0;
-      writes_out <= 0;
-    end else begin
-      pair_ahead <= pair_ahead + int'(aw_done) - int'(w_end);
-      writes_out <= writes_out + int'(aw_done) - int'(b_done && m_axi_bid == ID_SPY);
-      if (aw_push) pair_len[pair_head+PairsW'(pair_fill)] <= m_axi_awlen;
-      if (w_push) pair_len[pair_head+PairsW'(pair_fill)] <= AXI_LEN_W'(write_beat);
-      if (pair_pop) pair_head <= pair_head + 1'b1;
-      if (w_done) write_beat <= m_axi_wlast ? 0 : write_beat + 1;
-    end
+    if (!rst_n) writes_out <= 0;
+    else writes_out <= writes_out + int'(aw_done) - int'(b_done && m_axi_bid == ID_SPY);
   end
 
   // ---------------------------------------------------------------------------
@@ -411,6 +412,10 @@ module etn_axi_port_sva
       r_done && r_known && queue_fill[r_source] > 0 |->
       m_axi_rlast == (beat_count[r_source] == int'(burst_len[r_source][queue_head[r_source]])));
 
+  a_loader_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      play_enabled && loader_ar_new |-> loader_reads < LoaderShare);
+
   a_r_loader_routed :
   assert property (@(posedge clk) disable iff (!rst_n) loader_routed);
 
@@ -437,7 +442,7 @@ module etn_axi_port_sva
   a_aw_after_w :
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_done && pair_ahead <= 0 |-> (pair_ahead < 0 ?
-      m_axi_awlen == pair_len[pair_head] : write_beat <= int'(m_axi_awlen)));
+      m_axi_awlen == head_len : write_beat <= int'(m_axi_awlen)));
 
   a_wline_done :
   assert property (@(posedge clk) disable iff (!rst_n) wline_done == line_beat_q);
@@ -466,6 +471,9 @@ module etn_axi_port_sva
 
   f_in_flight :
   assert property (@(posedge clk) !rst_n || in_flight <= AXI_MAX_OUTST);
+
+  f_loader_bound :
+  assert property (@(posedge clk) !rst_n || loader_bounded);
 
   f_r_routed :
   assert property (@(posedge clk) !rst_n || (loader_routed && play_routed));
@@ -499,6 +507,7 @@ bind etn_axi_port etn_axi_port_sva u_etn_axi_port_sva (
     .loader_rdata  (loader_rd.rdata),
     .loader_rresp  (loader_rd.rresp),
     .loader_rlast  (loader_rd.rlast),
+    .play_enabled  (play_rd.enabled),
     .play_arvalid  (play_rd.arvalid),
     .play_arready  (play_rd.arready),
     .play_arshown  (play_rd.arshown),

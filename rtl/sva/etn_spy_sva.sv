@@ -228,48 +228,35 @@ module etn_spy_sva
   // ---------------------------------------------------------------------------
   // Bursts paired in order, W before or after its AW
   // ---------------------------------------------------------------------------
-  // One queue holds AWLEN of the AWs ahead while pair_ahead is positive and
-  // the beat count, less one, of the finished W bursts ahead while it is
-  // negative.
   localparam int Pairs = 8;
-  localparam int PairsW = $clog2(Pairs);
 
-  logic [AXI_LEN_W-1:0] pair_len     [Pairs];
-  logic [   PairsW-1:0] pair_head;
   int                   pair_ahead;
   int                   pair_fill;
   int                   write_beat;
-  logic                 w_end;
   logic                 w_known;
   logic [AXI_LEN_W-1:0] w_len;
+  logic [AXI_LEN_W-1:0] head_len;
   logic                 aw_matches;
   logic                 w_last_right;
 
-  assign w_end = w_hand && wlast;
-  assign pair_fill = (pair_ahead < 0) ? -pair_ahead : pair_ahead;
-  assign w_known = (pair_ahead > 0) || (pair_ahead == 0 && aw_hand);
-  assign w_len = (pair_ahead > 0) ? pair_len[pair_head] : awlen;
-  assign aw_matches = !aw_hand || pair_ahead > 0 ||
-      (pair_ahead < 0 ? awlen == pair_len[pair_head] : write_beat <= int'(awlen));
-  assign w_last_right = !w_hand || !w_known || (wlast == (write_beat == int'(w_len)));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pair_head  <= '0;
-      pair_ahead <= 0;
-      write_beat <= 0;
-    end else begin
-      pair_ahead <= pair_ahead + int'(aw_hand) - int'(w_end);
-      if (aw_hand && (pair_ahead > 0 || (pair_ahead == 0 && !w_end))) begin
-        pair_len[pair_head+PairsW'(pair_fill)] <= awlen;
-      end
-      if (w_end && (pair_ahead < 0 || (pair_ahead == 0 && !aw_hand))) begin
-        pair_len[pair_head+PairsW'(pair_fill)] <= AXI_LEN_W'(write_beat);
-      end
-      if ((aw_hand && pair_ahead < 0) || (w_end && pair_ahead > 0)) pair_head <= pair_head + 1'b1;
-      if (w_hand) write_beat <= wlast ? 0 : write_beat + 1;
-    end
-  end
+  etn_write_pairing #(
+      .PAIRS(Pairs)
+  ) u_pairing (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .aw_done     (aw_hand),
+      .awlen       (awlen),
+      .w_done      (w_hand),
+      .wlast       (wlast),
+      .pair_ahead  (pair_ahead),
+      .pair_fill   (pair_fill),
+      .write_beat  (write_beat),
+      .w_known     (w_known),
+      .w_len       (w_len),
+      .head_len    (head_len),
+      .aw_matches  (aw_matches),
+      .w_last_right(w_last_right)
+  );
 
 `ifndef FORMAL
   // ---------------------------------------------------------------------------
@@ -349,7 +336,7 @@ module etn_spy_sva
   a_aw_after_w :
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_hand && pair_ahead <= 0 |-> (pair_ahead < 0 ?
-      awlen == pair_len[pair_head] : write_beat <= int'(awlen)));
+      awlen == head_len : write_beat <= int'(awlen)));
 
   a_outstanding_range :
   assert property (@(posedge clk) disable iff (!rst_n)
