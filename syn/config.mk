@@ -69,6 +69,11 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold is repaired on estimated parasitics before detailed routing, and the
+# extracted ones took up to 12 ps of BC hold slack after it, so the repair
+# keeps a margin
+export HOLD_SLACK_MARGIN ?= 20
+
 # Floorplan
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY    ?= 0.45
