@@ -408,9 +408,10 @@ Each image word writes one row of the tables it addresses as it arrives. The
 header is checked against the build when word 0 arrives. The load commits when
 the trailer arrives, the CRC matches, and no error occurred. At the commit
 MODEL_OK is set, STATUS.CAUSE becomes OK and the LOAD_DONE interrupt is raised.
-The commit takes place at most 4 cycles after the trailer beat is accepted.
-The LOAD_DONE bit of IRQ_STATUS is set in the same cycle as MODEL_OK, so with
-LOAD_DONE enabled ``irq`` rises in the first cycle MODEL_OK reads set.
+With the trailer beat accepted in cycle t, the commit is made at the end of
+cycle t + 1. From cycle t + 2 on, STATUS reads MODEL_OK set, BUSY clear and
+CAUSE OK, and the LOAD_DONE bit of IRQ_STATUS reads set, so with LOAD_DONE
+enabled ``irq`` rises in cycle t + 2.
 
 9.2 Errors
 ----------
@@ -440,8 +441,36 @@ clear, STATUS.CAUSE holds the cause and the LOAD_ERR interrupt is raised when
 the loader goes idle. STATUS.BUSY is set from the LOAD write until idle, and
 STATUS.DRAIN while reads are drained after an error.
 
-LOAD written while a load runs is ignored. ABORT written while no load runs is
-ignored. A write with both LOAD and ABORT set acts as ABORT only.
+LOAD written while a load runs is ignored. A write with both LOAD and ABORT
+set acts as ABORT only. ABORT acts when its write is accepted in a cycle in
+which STATUS reads BUSY set and DRAIN clear, and is ignored otherwise. While
+reads are drained the first cause is already recorded, so ABORT changes
+nothing then.
+
+The commit is the last point at which ABORT can act. With the trailer beat
+accepted in cycle t, the outcome depends on the acceptance cycle of the ABORT
+write as given in the following table.
+
+=================== ==========================================================
+ABORT accepted in   Outcome
+=================== ==========================================================
+cycle t - 1 or      cause ABORT, unless a beat failed in that cycle or earlier
+earlier
+cycle t             cause ABORT, unless the trailer beat itself fails (SLVERR,
+                    DECERR or CRC), whose cause is then recorded
+cycle t + 1         cause ABORT, or ignored when the trailer beat failed,
+                    because DRAIN then reads set
+cycle t + 2 or      ignored, because the load has committed and BUSY reads
+later               clear
+=================== ==========================================================
+
+A load that ends with cause ABORT leaves MODEL_OK clear and raises LOAD_ERR,
+never LOAD_DONE. Trigger bits and the MODEL bit of the word stay clear until
+a later load commits. For an ABORT accepted in cycle t + 1, STATUS reads BUSY
+clear and CAUSE ABORT and the LOAD_ERR bit reads set from cycle t + 2, and for
+one accepted in cycle t from cycle t + 3. In both cases MODEL_CRC takes the
+CRC of every word before the trailer, and the tables hold every row of the new
+image, because rows are written as they arrive, but the rows are not used.
 
 9.3 AXI4 read rules
 -------------------
@@ -455,26 +484,63 @@ Responses of one ID return in order. Beats with an ID of no source are
 dropped. A request shown on the pins is held unchanged until ARREADY, and a
 source may withdraw a request that has not been shown.
 
-Playback requests take precedence over loader requests, with one exception.
-While a loader request waits and playback already has 15 reads outstanding,
-the next read goes to the loader. Each source issues a read only when it has
-room for every beat, and RREADY is always high, so every read completes and
-frees its place. A waiting loader read is therefore issued after at most 15
-playback reads, and a load finishes at any read latency, while playback can
-still keep the 15 reads that its strided budget needs (section 11.2). Without
-playback the loader keeps up to 16 reads outstanding.
+Playback requests take precedence over loader requests. While playback is
+enabled (section 11.2), a loader request is put on the pins only while fewer
+than 2 loader reads are outstanding. While a loader request that may go waits
+and playback already has 15 reads outstanding, the next read goes to the
+loader. Loader reads issued before the enable, and a loader request already on
+the pins in that cycle, are not recalled. When read data returns in the order
+of the AR handshakes, they delay only the buffering of lines before the
+switch. Without playback the loader keeps up to 16 reads outstanding.
+
+Each source issues a read only when it has room for every beat, and RREADY is
+always high, so every read completes and frees its place. Once fewer than 2 of
+its reads are outstanding, a waiting loader read is therefore issued after at
+most 15 further playback reads, and a load finishes at any read latency.
+
+When read data returns in the order of the AR handshakes, the bound keeps the
+loader data ahead of a playback read to 2 reads of 16 beats, 32 cycles. This
+delay must fit in playback's margin, the time by which a read can return later
+than the read latency and still have its first line buffered at the cycle 0
+that takes it. With contiguous lines a read holds G
+lines, as many as fit in 16 beats. It is issued in cycle 2 of the crossing
+whose take leaves 32 - G lines reserved, is on the pins in cycle 3, and its
+first line is taken 33 - G crossings later. The last beat of that line, beat
+BEATS of the read, must reach the pins by cycle 10 x (33 - G) - 2, so at the
+400 ns budget of section 11.2 (160 cycles) the margin is 166 - 10 x G - BEATS
+cycles. The margin at each build is given in the following table.
+
+======== ===== ============== ================
+FEATURES BEATS Lines per read Margin at 400 ns
+======== ===== ============== ================
+16       2     8              84 cycles
+24       3     5              113 cycles
+32       4     4              122 cycles
+40       5     3              131 cycles
+48       6     2              140 cycles
+56       7     2              139 cycles
+64       8     2              138 cycles
+======== ===== ============== ================
+
+The smallest margin, 84 cycles at FEATURES 16, holds the 32 cycles of loader
+data with 52 cycles left for ARREADY and RVALID gaps. The reads in flight at
+the switch have at least this margin, because 24 lines are then buffered.
+
+With strided lines a read holds one line, and the places set the limit.
+Beside a load playback keeps at least 14 of the 16 places. A read holds its
+place for the read latency, BEATS beats and one cycle, and for up to 32
+cycles more behind loader data. Fourteen places carry one line per crossing
+while that time is at most 140 cycles, so a load beside strided playback
+keeps every crossing, for lines that do not cross a 4 KB boundary, up to a
+read latency of 140 - 32 - BEATS - 1 cycles. This is 99 cycles (247.5 ns) at
+FEATURES 64, the smallest over all builds, and 105 cycles (262.5 ns) at
+FEATURES 16. At a longer latency playback holds 15 reads, the load proceeds
+one read at a time, and the beats of each loader read delay playback read
+data, so crossings during the load can be playmiss (section 11.4, rule 3).
 
 The loader uses the reads and read data cycles that playback leaves.
-Playback moves BEATS read beats per crossing, so a load beside it runs at the
-rest of the read data rate. The port does not limit the loader's share of the
-16 places while playback runs. A subordinate that returns read data in the
-order of the AR handshakes therefore delays a playback read by up to 16 beats
-for every loader read accepted before it, and where playback keeps only a few
-reads in flight (small FEATURES) that delay can exceed its buffer margin. With strided lines at 375 ns playback holds about
-15 reads, and a load then proceeds about one read at a time, one read latency
-per burst of up to 16 beats. Its beats then also delay playback read data,
-and playback at that latency has no margin for the delay, so most crossings
-during such a load are playmiss.
+Playback moves BEATS read beats per crossing, and beside it a load moves at
+most 32 beats per read latency.
 
 The spy writes with AWID 2, INCR bursts of up to 16 beats with all byte strobes
 set, never crossing a 4 KB boundary.
@@ -496,11 +562,35 @@ is accepted, its acceptance cycle. A read returns the register value at the
 start of the cycle in which its AR is accepted, so a read and a write of the
 same register accepted in the same cycle return the old value.
 
-Byte lanes with WSTRB low are not written. A write to an RC counter, to
-PRESCALEc or to RATE_WINDOW clears the counter, resets the prescale count or
-starts a new window whatever its strobes. Address bits 1 and 0 are ignored.
-Writes to read-only registers are ignored with OKAY. Reads and writes of
-offsets outside the map return SLVERR, with RDATA zero, and change nothing.
+Address bits 1 and 0 are ignored. Reads and writes of offsets outside the map
+return SLVERR, with RDATA zero, and change nothing. Every other write returns
+OKAY, whatever its strobes.
+
+WSTRB bit b selects byte lane b, WDATA bits 8b+7 to 8b. A bit that takes its
+meaning from WDATA is taken only from a lane whose strobe is high. An effect
+that does not depend on WDATA takes place on every write to the register,
+whatever its strobes. The rule for each kind of register bit is given in the
+following table.
+
+=================================== ========================= ========================
+Register bits                       Lane with WSTRB high      Lane with WSTRB low
+=================================== ========================= ========================
+RW field bits                       take the lane's WDATA     keep their value
+unused bits of an RW register       stay 0                    stay 0
+CTRL.LOAD and CTRL.ABORT (lane 0)   act when written 1        no command
+IRQ_STATUS bits (lanes 0 and 1)     cleared when written 1    not cleared
+RC counter (ERR_*, SPY_SKIPPED)     cleared                   cleared
+PRESCALEc prescale count            reset                     reset
+RATE_WINDOW window                  restarted                 restarted
+RO registers                        unchanged                 unchanged
+=================================== ========================= ========================
+
+A write with WSTRB 0 thus clears an RC counter, resets a prescale count or
+restarts the rate window, and changes nothing else. A field that spans lanes
+(ORBIT_LEN, PRESCALEc, RATE_WINDOW, SPY_LINES, PLAY_LINES and the 32-bit
+address and length registers) is written lane by lane, so a write with some
+of its lanes low leaves a value of old and new bytes that takes effect as
+written. Software should write such a field with all of its lanes set.
 
 10.2 Map
 --------
@@ -563,7 +653,17 @@ Offset Name           Access Reset        Content
 RC counters are 16 bits and saturate at 65535. A write of any value clears
 one. An increment in the clearing cycle is counted after the clear, so the
 counter then reads 1. Counters read the value before the increment of the read
-cycle. RATE_WINDOW 0 stops the rate counters. The rate window counts released
+cycle.
+
+An input or orbit error is decided in the cycle of the beat or marker that
+causes it, in phase 0 for a marker that is missing, and in phase 9 of the
+window for late and missing events. An error decided in cycle d increments
+its counter and sets its IRQ_STATUS bit at the end of cycle d + 1. A read
+accepted in cycle d + 2 or later therefore includes it and one accepted
+earlier does not. A clear accepted in cycle d + 1 or earlier leaves it
+counted, and one accepted in cycle d + 2 or later removes it.
+
+RATE_WINDOW 0 stops the rate counters. The rate window counts released
 words. When RATE_WINDOW words have been released since the window started,
 RATE_COUNTc takes the number of those words with trigger bit c set, RATE_SEQ
 advances and a new window starts. A write to RATE_WINDOW starts a new window.
@@ -640,6 +740,12 @@ MODEL_* write during a load                     applies to the next load
 LOAD during a load                              ignored
 ABORT with no load running                      ignored
 LOAD and ABORT in one write                     ABORT only
+ABORT and the commit, trailer beat accepted in  cause ABORT when the ABORT is
+cycle t                                         accepted in cycle t + 1 or
+                                                earlier, ignored from t + 2
+write with WSTRB 0                              clears an RC counter, resets a
+                                                prescale count or starts a rate
+                                                window, changes nothing else
 RUN write                                       applies to crossings whose
                                                 cycle 0 follows the write
 ORBIT_LEN write                                 used from the next phase 0
@@ -852,11 +958,9 @@ Rule Condition for no lost crossing or frame      Outside the rule (run of ``mak
      cross a 4 KB boundary.
 2    Full spy capture needs SPY_LINES of 2 or     SPY_LINES 1 at 400 ns: 179 frames skipped,
      more.                                        every finished frame complete (spy_lines1)
-3    A model load beside playback keeps every     strided lines at 375 ns: 3,519 of about
-     crossing only at the default build with      3,695 crossings during the load and 99 after
-     contiguous lines at up to 400 ns. Load with  it playmiss, load time 36,954 cycles
-     playback disabled otherwise.                 (play_load_strided). F16_E4_D4_C1 with
-                                                  contiguous lines at 400 ns: playmiss
-                                                  crossings (play_load_f16)
+3    A model load beside strided playback keeps   strided lines at 375 ns: 3,519 of about
+     every crossing only at up to 99 cycles       3,695 crossings during the load and 99 after
+     (247.5 ns) read latency (section 9.3). Load  it playmiss, load time 36,954 cycles
+     with playback disabled at a longer latency.  (play_load_strided)
 ==== ============================================ ===============================================
 

@@ -218,6 +218,31 @@ module etn_event_in_sva
         : (meta_status != EV_PLAY_MISS));
 
   // ---------------------------------------------------------------------------
+  // Window status counts
+  // ---------------------------------------------------------------------------
+  // The late and missing pulses of a window fall in the cycle before its label
+  // is presented, and each window counts exactly once.
+  a_late_label :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_late |=> meta_valid && meta_status == EV_LATE);
+
+  a_late_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    meta_valid && meta_status == EV_LATE |-> $past(
+      err_late
+  ));
+
+  a_missing_label :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_missing |=> meta_valid && meta_status == EV_MISSING);
+
+  a_missing_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    meta_valid && meta_status == EV_MISSING |-> $past(
+      err_missing
+  ));
+
+  // ---------------------------------------------------------------------------
   // Orbit errors
   // ---------------------------------------------------------------------------
   a_orbit_once :

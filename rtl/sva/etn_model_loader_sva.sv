@@ -16,6 +16,7 @@ module etn_model_loader_sva
     input logic         [          31:0] model_line,
     input logic         [          31:0] model_stride,
     input logic                          load_req,
+    input logic                          abort_req,
     input logic                          model_ok,
     input logic                          load_busy,
     input logic                          load_drain,
@@ -153,6 +154,41 @@ module etn_model_loader_sva
   assert property (@(posedge clk) disable iff (!rst_n) load_drain |-> load_busy);
 
   // ---------------------------------------------------------------------------
+  // ABORT
+  // ---------------------------------------------------------------------------
+  logic abort_taken;
+  logic abort_clean;
+  logic abort_seen;
+
+  // An ABORT acts while BUSY is set and DRAIN is clear. Without a read beat in
+  // its cycle nothing can be recorded before it.
+  assign abort_taken = abort_req && load_busy && !load_drain;
+  assign abort_clean = abort_taken && !rvalid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || load_done || load_err) abort_seen <= 1'b0;
+    else if (abort_clean) abort_seen <= 1'b1;
+  end
+
+  a_abort_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_taken |-> load_err or ##1 load_drain);
+
+  a_abort_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) load_done |-> !abort_taken && !abort_seen);
+
+  a_abort_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_err && (abort_clean || abort_seen) |=> load_cause == LC_ABORT);
+
+  a_abort_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_req && !load_busy |=> !load_busy && $stable(
+      model_ok
+  ) && $stable(
+      load_cause
+  ));
+
+  // ---------------------------------------------------------------------------
   // Read requests
   // ---------------------------------------------------------------------------
   logic                  ar_waiting;
@@ -256,6 +292,7 @@ bind etn_model_loader etn_model_loader_sva #(
     .model_line  (csr.model_line),
     .model_stride(csr.model_stride),
     .load_req    (csr.load_req),
+    .abort_req   (csr.abort_req),
     .model_ok    (csr.model_ok),
     .load_busy   (csr.load_busy),
     .load_drain  (csr.load_drain),

@@ -29,6 +29,10 @@ module etn_regs_sva
     input logic                  s_axil_rvalid,
     input logic                  s_axil_rready,
 
+    // commands
+    input logic load_req,
+    input logic abort_req,
+
     // interrupt and counter sources
     input logic load_done,
     input logic load_err,
@@ -81,6 +85,9 @@ module etn_regs_sva
   /* verilator lint_on UNUSEDSIGNAL */
   logic [                 31:0] commit_data;
   logic [                  3:0] commit_strb;
+  logic                         ctrl_write;
+  logic                         load_written;
+  logic                         abort_written;
   logic [            IRQ_W-1:0] irq_event;
   logic [            IRQ_W-1:0] irq_w1c;
   logic [         Counters-1:0] count_event;
@@ -123,10 +130,15 @@ module etn_regs_sva
   end
 
   // Write acceptance cycle, as seen at the port
-  assign commit      = (aw_hs && (w_hs || w_open)) || (w_hs && aw_open);
-  assign commit_addr = aw_hs ? s_axil_awaddr : aw_addr;
-  assign commit_data = w_hs ? s_axil_wdata : w_data;
-  assign commit_strb = w_hs ? s_axil_wstrb : w_strb;
+  assign commit        = (aw_hs && (w_hs || w_open)) || (w_hs && aw_open);
+  assign commit_addr   = aw_hs ? s_axil_awaddr : aw_addr;
+  assign commit_data   = w_hs ? s_axil_wdata : w_data;
+  assign commit_strb   = w_hs ? s_axil_wstrb : w_strb;
+
+  // LOAD and ABORT are in byte lane 0
+  assign ctrl_write    = commit && commit_addr[CSR_ADDR_W-1:2] == R_CTRL[CSR_ADDR_W-1:2];
+  assign load_written  = ctrl_write && commit_strb[0] && commit_data[CTRL_LOAD];
+  assign abort_written = ctrl_write && commit_strb[0] && commit_data[CTRL_ABORT];
 
   always_comb begin
     irq_w1c = '0;
@@ -234,6 +246,15 @@ module etn_regs_sva
     !rst_n ##1 rst_n |-> s_axil_awready && s_axil_wready && s_axil_arready);
 
   // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+  a_abort_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_req == abort_written);
+
+  a_load_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) load_req == (load_written && !abort_written));
+
+  // ---------------------------------------------------------------------------
   // Interrupt
   // ---------------------------------------------------------------------------
   a_irq_level :
@@ -332,6 +353,8 @@ bind etn_regs etn_regs_sva u_etn_regs_sva (
     .s_axil_rresp  (s_axil_rresp),
     .s_axil_rvalid (s_axil_rvalid),
     .s_axil_rready (s_axil_rready),
+    .load_req      (csr.load_req),
+    .abort_req     (csr.abort_req),
     .load_done     (csr.load_done),
     .load_err      (csr.load_err),
     .err_short     (csr.err_short),
