@@ -408,10 +408,10 @@ Each image word writes one row of the tables it addresses as it arrives. The
 header is checked against the build when word 0 arrives. The load commits when
 the trailer arrives, the CRC matches, and no error occurred. At the commit
 MODEL_OK is set, STATUS.CAUSE becomes OK and the LOAD_DONE interrupt is raised.
-With the trailer beat accepted in cycle t, the commit is made at the end of
-cycle t + 1. From cycle t + 2 on, STATUS reads MODEL_OK set, BUSY clear and
-CAUSE OK, and the LOAD_DONE bit of IRQ_STATUS reads set, so with LOAD_DONE
-enabled ``irq`` rises in cycle t + 2.
+With the trailer beat accepted at the AXI4 pins in cycle t, the commit is made
+at the end of cycle t + 2. From cycle t + 3 on, STATUS reads MODEL_OK set,
+BUSY clear and CAUSE OK, and the LOAD_DONE bit of IRQ_STATUS reads set, so
+with LOAD_DONE enabled ``irq`` rises in cycle t + 3.
 
 9.2 Errors
 ----------
@@ -447,28 +447,29 @@ which STATUS reads BUSY set and DRAIN clear, and is ignored otherwise. While
 reads are drained the first cause is already recorded, so ABORT changes
 nothing then.
 
-The commit is the last point at which ABORT can act. With the trailer beat
-accepted in cycle t, the outcome depends on the acceptance cycle of the ABORT
-write as given in the following table.
+The commit is the last point at which ABORT can act. A beat accepted at the
+AXI4 pins in cycle c reaches the loader in cycle c + 1, where it is checked.
+With the trailer beat accepted at the pins in cycle t, the outcome depends on
+the acceptance cycle of the ABORT write as given in the following table.
 
 =================== ==========================================================
 ABORT accepted in   Outcome
 =================== ==========================================================
-cycle t - 1 or      cause ABORT, unless a beat failed in that cycle or earlier
-earlier
-cycle t             cause ABORT, unless the trailer beat itself fails (SLVERR,
+cycle t or earlier  cause ABORT, unless a beat accepted at the pins before
+                    the ABORT's cycle failed
+cycle t + 1         cause ABORT, unless the trailer beat itself fails (SLVERR,
                     DECERR or CRC), whose cause is then recorded
-cycle t + 1         cause ABORT, or ignored when the trailer beat failed,
+cycle t + 2         cause ABORT, or ignored when the trailer beat failed,
                     because DRAIN then reads set
-cycle t + 2 or      ignored, because the load has committed and BUSY reads
+cycle t + 3 or      ignored, because the load has committed and BUSY reads
 later               clear
 =================== ==========================================================
 
 A load that ends with cause ABORT leaves MODEL_OK clear and raises LOAD_ERR,
 never LOAD_DONE. Trigger bits and the MODEL bit of the word stay clear until
-a later load commits. For an ABORT accepted in cycle t + 1, STATUS reads BUSY
-clear and CAUSE ABORT and the LOAD_ERR bit reads set from cycle t + 2, and for
-one accepted in cycle t from cycle t + 3. In both cases MODEL_CRC takes the
+a later load commits. For an ABORT accepted in cycle t + 2, STATUS reads BUSY
+clear and CAUSE ABORT and the LOAD_ERR bit reads set from cycle t + 3, and for
+one accepted in cycle t + 1 from cycle t + 4. In both cases MODEL_CRC takes the
 CRC of every word before the trailer, and the tables hold every row of the new
 image, because rows are written as they arrive, but the rows are not used.
 
@@ -740,9 +741,9 @@ MODEL_* write during a load                     applies to the next load
 LOAD during a load                              ignored
 ABORT with no load running                      ignored
 LOAD and ABORT in one write                     ABORT only
-ABORT and the commit, trailer beat accepted in  cause ABORT when the ABORT is
-cycle t                                         accepted in cycle t + 1 or
-                                                earlier, ignored from t + 2
+ABORT and the commit, trailer beat accepted at  cause ABORT when the ABORT is
+the pins in cycle t                             accepted in cycle t + 2 or
+                                                earlier, ignored from t + 3
 write with WSTRB 0                              clears an RC counter, resets a
                                                 prescale count or starts a rate
                                                 window, changes nothing else

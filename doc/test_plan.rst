@@ -64,6 +64,63 @@ parameter builds    F16_E4_D4_C1, F32_E5_D5_C2, F64_E4_D4_C4 (fills the
 Every run checks that every word leaves exactly 90 cycles after phase 0 of its
 crossing and that one word is released per crossing.
 
+The ERR counters and the INPUT_ERR and ORBIT_ERR bits of IRQ_STATUS are
+mirrored from the cycle in which the model decides each error. In every run a
+read accepted in cycle r is compared exactly with the errors decided up to
+cycle r - 2 since the last clear, and a clear or W1C accepted in cycle c
+removes the errors decided up to cycle c - 2, as section 10.2 gives. The regs
+runs enable both bits on the irq pin and check the pin in every cycle of
+their error traffic, read ERR_MISSING at every phase while every crossing is
+missing, and clear it and INPUT_ERR at every phase. Each run prints the
+number of counter reads compared in this way and how many of them fell within
+two cycles of a decision. ERR_PLAY is left out of the compare in the two
+cycles after a playmiss crossing, because section 11.2 gives no exact
+counting cycle for it.
+
+The register mirror of the harness applies WSTRB through the strobe rules of
+the reference model (``etn::write_register``), which the model self-test
+checks for every strobe value and every kind of register bit. The directed
+runs of the register port and the loader are given in the following table.
+
+=================== ==========================================================
+Run                 Case
+=================== ==========================================================
+regs_strobe_f16     Every WSTRB value on every RW register (CTRL with SPY_EN
+                    and PLAY_EN clear), on every read-only register and on
+                    unmapped offsets. LOAD and ABORT with lane 0 low, which
+                    must do nothing, and on lane 0 alone with ones in the
+                    other lanes. IRQ_STATUS W1C lane by lane for LOAD_DONE,
+                    LOAD_ERR, INPUT_ERR and ORBIT_ERR. Each ERR counter
+                    cleared in two rounds, so that every strobe value clears
+                    one, and SPY_SKIPPED cleared with WSTRB 0. PRESCALE0 and
+                    RATE_WINDOW written with WSTRB 0, and PRESCALE1 and
+                    RATE_WINDOW with some lanes low, under traffic. Every
+                    register is read and compared with the mirror after
+                    every strobed write.
+abort_commit_f16    The trailer beat is held and presented in a chosen cycle
+                    t, and ABORT is accepted in each cycle from t - 3 to
+                    t + 3. For ABORT in t or later, STATUS or IRQ_STATUS is
+                    read twice, two cycles apart, around the cycle in which
+                    the outcome must first read. SLVERR, DECERR and CRC
+                    errors on the trailer beat are combined with ABORT in
+                    cycles t - 1, t and t + 1. The run checks the cause,
+                    MODEL_OK, LOAD_DONE and LOAD_ERR, MODEL_CRC after an
+                    ABORT in t or t + 1, the irq rise 2 cycles after the
+                    trailer of each commit and no irq for an aborted load,
+                    and words with MODEL and trigger bits clear until the
+                    next commit, whose tables are then used.
+=================== ==========================================================
+
+Both runs use the reduced build, because the register map, the strobe rules
+and the loader commit do not depend on the build parameters. The ABORT cycle
+is placed from the acceptance lag of a write on the idle port, measured at
+the start of the run, and a case whose trailer beat or ABORT does not land in
+the planned cycle fails as not exercised. The other load runs accept a
+commit 1 to 4 cycles after the trailer beat, and only abort_commit_f16 holds
+the block to the exact cycle. abort_commit_f16 is a known issue in
+dv/tests/tests.txt while the block takes the trailer beat one cycle later
+than sections 9.1 and 9.2 give.
+
 4. Score check
 ==============
 
@@ -127,13 +184,20 @@ play_invalid        stored all-zero features replay as a valid event
 play_load           model load during contiguous playback at 400 ns: no
                     playmiss in the run, load time printed, at most 15
                     playback reads while a loader read waits
-play_load_strided   model load during strided playback at 375 ns: the load
-                    commits, load time and playmiss count printed, then a
-                    load with playback disabled while both wait for reads
+play_load_strided   model load during strided playback at 375 ns, outside the
+                    rule of section 11.4: the load commits, load time and
+                    playmiss count printed, then a load with playback
+                    disabled while both wait for reads
+play_load_bound     play_load_strided at 99 cycles of read latency, the limit
+                    that section 9.3 derives at FEATURES 64: no playmiss in
+                    the run, load time printed
 play_load_enable    playback enabled while the loader holds all 16 reads
-play_load_f16       play_load at F16_E4_D4_C1, a known issue: loader reads
-                    ahead of a playback read delay its data past the buffer
-                    margin, and 37 crossings are playmiss
+play_load_f16       play_load at F16_E4_D4_C1, where the margin of playback
+                    is smallest (84 cycles)
+play_load_f32       play_load at F32_E5_D5_C2, four lines per read
+play_load_f64_e4    play_load at F64_E4_D4_C4
+play_load_bound_f16 play_load_bound at F16_E4_D4_C1 at its own limit of 105
+                    cycles
 play_strided_split  strided frames at 375 ns with stride 0x537, some lines
                     split at 4 KB: playmiss and ERR_PLAY as the model gives
 play_irq            each playback interrupt enabled alone and then all three,
@@ -156,8 +220,15 @@ channel. The irq runs compare the pin in every cycle with the enabled bits of
 IRQ_STATUS, and skip a cycle only while an event or clear of an enabled bit
 may still land.
 
+Every playback run also checks the loader bound of section 9.3. A loader AR
+whose request was put on the pins after the enable, while PLAY_EN is set,
+must find at most 2 loader reads outstanding, itself included, as counted by
+the memory model, which retires a read at RLAST and so never counts more
+than the port. The play_load runs print the largest such count beside the
+load time.
+
 Spy runs also run on F16_E4_D4_C1 and F64_E16_D8_C4, and playback runs on
-F16_E4_D4_C1 and F32_E5_D5_C2. The model self-tests (dv/model/test_ref_model
+F16_E4_D4_C1, F32_E5_D5_C2 and F64_E4_D4_C4. The model self-tests (dv/model/test_ref_model
 and dv/model/test_spy_model) run with the unit testbenches.
 
 6. Formal proofs

@@ -82,6 +82,40 @@ uint32_t crc32(const uint8_t* data, std::size_t size) {
 }
 
 // ---------------------------------------------------------------------------
+// Register writes
+// ---------------------------------------------------------------------------
+uint32_t strobe_lanes(uint32_t strb) {
+  uint32_t lanes = 0;
+  for (int lane = 0; lane < 4; lane++)
+    if (strb & (1u << lane)) lanes |= 0xFFu << (8 * lane);
+  return lanes;
+}
+
+RegWrite write_register(const RegBits& reg, uint32_t old, uint32_t data, uint32_t strb) {
+  uint32_t lanes = strobe_lanes(strb);
+  RegWrite result;
+  result.value = old;
+  switch (reg.kind) {
+    case RegKind::ReadOnly:
+      break;
+    case RegKind::ReadWrite:
+      result.value = ((old & ~lanes) | (data & lanes)) & reg.fields;
+      result.command = data & lanes & reg.commands;
+      result.action = reg.action;
+      break;
+    case RegKind::W1c:
+      result.cleared = data & lanes & reg.fields;
+      result.value = old & ~result.cleared;
+      break;
+    case RegKind::Clear:
+      result.value = 0;
+      result.action = true;
+      break;
+  }
+  return result;
+}
+
+// ---------------------------------------------------------------------------
 // Word
 // ---------------------------------------------------------------------------
 uint64_t Word::field(int lsb, int width) const {

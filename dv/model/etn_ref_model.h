@@ -76,6 +76,33 @@ int image_words(const Params& params);
 uint32_t crc32(const uint8_t* data, std::size_t size);
 
 // ---------------------------------------------------------------------------
+// Register writes under byte strobes
+// ---------------------------------------------------------------------------
+// A register is described by its kind and bits. fields are the RW field bits
+// of a ReadWrite register or the bits of a W1c register, commands the
+// write-only command bits (CTRL.LOAD, CTRL.ABORT), and action marks an effect
+// that does not depend on WDATA (PRESCALEc count reset, RATE_WINDOW restart).
+// An RC counter is cleared by every write, whatever its strobes.
+enum class RegKind { ReadOnly, ReadWrite, W1c, Clear };
+
+struct RegBits {
+  RegKind kind = RegKind::ReadOnly;
+  uint32_t fields = 0;
+  uint32_t commands = 0;
+  bool action = false;
+};
+
+struct RegWrite {
+  uint32_t value = 0;    // register value after the write
+  uint32_t command = 0;  // command bits written 1 on a lane with its strobe high
+  uint32_t cleared = 0;  // W1C bits written 1 on a lane with its strobe high
+  bool action = false;   // counter cleared, prescale count reset or window restarted
+};
+
+uint32_t strobe_lanes(uint32_t strb);  // WSTRB bit b to WDATA bits 8b+7..8b
+RegWrite write_register(const RegBits& reg, uint32_t old, uint32_t data, uint32_t strb);
+
+// ---------------------------------------------------------------------------
 // One clock cycle at the block's pins and in its registers
 // ---------------------------------------------------------------------------
 // Register fields hold the value during the cycle, before a write accepted in
@@ -127,8 +154,8 @@ struct Expected {
 // Totals since the last reset, neither cleared by register writes nor
 // saturated. The ERR_* registers saturate at 65535 and clear on a write, so
 // the testbench compares min(total - total at its last clear, 65535). The
-// model counts in the cycle of the event, and missing and late events in
-// phase 9, so compare at quiet points rather than cycle by cycle.
+// model counts in the cycle in which each error is decided, and missing and
+// late events in phase 9, so a read two or more cycles later includes it.
 struct Counters {
   uint32_t short_events = 0;
   uint32_t long_events = 0;

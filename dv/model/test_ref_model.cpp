@@ -1512,6 +1512,76 @@ void test_throughput() {
   check_eq(mismatches, 0, "throughput words against direct evaluation");
 }
 
+// ---------------------------------------------------------------------------
+// Register writes under byte strobes
+// ---------------------------------------------------------------------------
+void test_register_strobes() {
+  const uint32_t old = 0x00A50F3Cu;
+  const uint32_t data = 0xFFFFFFFFu;
+
+  // lanes of every strobe value
+  for (uint32_t strb = 0; strb < 16; strb++) {
+    uint32_t lanes = 0;
+    for (int bit = 0; bit < 32; bit++)
+      if (strb >> (bit / 8) & 1) lanes |= 1u << bit;
+    check_eq(etn::strobe_lanes(strb), lanes, "strobe lanes " + std::to_string(strb));
+  }
+
+  // RW field of 12 bits across lanes 0 and 1, unused bits stay 0
+  etn::RegBits orbit{etn::RegKind::ReadWrite, 0xFFFu, 0, false};
+  for (uint32_t strb = 0; strb < 16; strb++) {
+    etn::RegWrite w = etn::write_register(orbit, 0x0DEu, 0x5A5A5A5Au, strb);
+    uint32_t want = 0x0DEu;
+    if (strb & 1) want = (want & ~0xFFu) | 0x5Au;
+    if (strb & 2) want = (want & ~0xF00u) | 0xA00u;
+    check_eq(w.value, want, "RW lanes, strobe " + std::to_string(strb));
+    check(!w.action && !w.command && !w.cleared, "RW write has no side effect, strobe " + std::to_string(strb));
+  }
+
+  // CTRL: RW bits in lanes 0 and 1, LOAD and ABORT act from lane 0 only
+  etn::RegBits ctrl{etn::RegKind::ReadWrite, 0x371u, 0x6u, false};
+  for (uint32_t strb = 0; strb < 16; strb++) {
+    etn::RegWrite w = etn::write_register(ctrl, 0x100u, 0x277u, strb);
+    uint32_t want = 0x100u;
+    if (strb & 1) want = (want & ~0x71u) | 0x71u;
+    if (strb & 2) want = (want & ~0x300u) | 0x200u;
+    check_eq(w.value, want, "CTRL lanes, strobe " + std::to_string(strb));
+    check_eq(w.command, (strb & 1) ? 0x6u : 0u, "CTRL commands, strobe " + std::to_string(strb));
+    check(!(w.value & 0x6u), "CTRL command bits read 0, strobe " + std::to_string(strb));
+  }
+
+  // PRESCALEc: lanes written, the count reset whatever the strobes
+  etn::RegBits prescale{etn::RegKind::ReadWrite, 0xFFFFu, 0, true};
+  for (uint32_t strb = 0; strb < 16; strb++) {
+    etn::RegWrite w = etn::write_register(prescale, 0x1234u, 0x00FF00FFu, strb);
+    uint32_t want = 0x1234u;
+    if (strb & 1) want = (want & ~0xFFu) | 0xFFu;
+    if (strb & 2) want &= ~0xFF00u;
+    check_eq(w.value, want, "PRESCALE lanes, strobe " + std::to_string(strb));
+    check(w.action, "PRESCALE count reset, strobe " + std::to_string(strb));
+  }
+
+  // IRQ_STATUS: bits in lanes 0 and 1 cleared only where the lane is strobed
+  etn::RegBits irq{etn::RegKind::W1c, 0x3FFu, 0, false};
+  for (uint32_t strb = 0; strb < 16; strb++) {
+    etn::RegWrite w = etn::write_register(irq, 0x3FFu, data, strb);
+    uint32_t cleared = ((strb & 1) ? 0xFFu : 0u) | ((strb & 2) ? 0x300u : 0u);
+    check_eq(w.cleared, cleared, "W1C lanes, strobe " + std::to_string(strb));
+    check_eq(w.value, 0x3FFu & ~cleared, "W1C value, strobe " + std::to_string(strb));
+  }
+  check_eq(etn::write_register(irq, 0x3FFu, 0x0F0u, 0xF).value, 0x30Fu, "W1C leaves bits written 0");
+
+  // RC counter cleared and RO register unchanged, whatever the strobes
+  etn::RegBits counter{etn::RegKind::Clear, 0, 0, false};
+  etn::RegBits readonly{etn::RegKind::ReadOnly, 0, 0, false};
+  for (uint32_t strb = 0; strb < 16; strb++) {
+    etn::RegWrite w = etn::write_register(counter, 0x1234u, 0u, strb);
+    check(w.action && w.value == 0, "RC cleared, strobe " + std::to_string(strb));
+    w = etn::write_register(readonly, old, data, strb);
+    check(w.value == old && !w.action && !w.command && !w.cleared, "RO unchanged, strobe " + std::to_string(strb));
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -1535,6 +1605,7 @@ int main() {
   test_play_skip();
   test_play_park();
   test_throughput();
+  test_register_strobes();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

@@ -151,7 +151,14 @@ void AxiMem::drive(AxiManagerIn& pins, uint64_t cycle) {
   awready_ = aw_allowed() && !aw_pressed && !stalled;
   wready_ = w_allowed() && !w_pressed && !stalled;
 
-  if (!rvalid_ && !reads_.empty() && cycle >= reads_.front().ready_cycle && !chance(backpressure_)) {
+  bool held = false;
+  if (hold_on_ && !rvalid_ && !reads_.empty() && cycle >= reads_.front().ready_cycle)
+    held = reads_.front().addr + reads_.front().sent * kBeat == hold_addr_;
+  hold_waiting_ = held && cycle < hold_release_;
+  if (held && cycle > hold_release_) report_(cycle, "AXI read: held beat released for a cycle already past");
+  if (!rvalid_ && !reads_.empty() && cycle >= reads_.front().ready_cycle &&
+      (held ? cycle >= hold_release_ : !chance(backpressure_))) {
+    if (held) hold_on_ = false;
     const Read& head = reads_.front();
     raddr_ = head.addr + head.sent * kBeat;
     rid_ = head.id;

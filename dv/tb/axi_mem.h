@@ -104,6 +104,12 @@ class AxiMem {
   void set_lines(uint32_t base, uint32_t length, uint32_t line, uint32_t stride);
   void watch(uint32_t addr) { watch_addr_ = addr; watch_cycle_ = 0; watch_seen_ = false; }
 
+  // The read beat of addr waits until released, and is then presented in the
+  // release cycle without backpressure, so its acceptance cycle is known
+  void hold_beat(uint32_t addr) { hold_addr_ = addr; hold_on_ = true; hold_waiting_ = false; hold_release_ = UINT64_MAX; }
+  void release_beat(uint64_t cycle) { hold_release_ = cycle; }
+  bool beat_waiting() const { return hold_waiting_; }
+
   // contents
   void write_bytes(uint32_t addr, const uint8_t* data, size_t size);
   void fill(uint32_t addr, size_t size, uint8_t value);
@@ -129,6 +135,11 @@ class AxiMem {
   int outstanding_at_error() const { return outstanding_at_error_; }
   int max_outstanding() const { return max_outstanding_; }
   int outstanding() const { return static_cast<int>(reads_.size()); }
+  int outstanding_of(uint32_t id) const {
+    int count = 0;
+    for (const Read& read : reads_) count += read.id == id ? 1 : 0;
+    return count;
+  }
   uint64_t write_bursts() const { return write_bursts_; }
   uint64_t write_addresses() const { return aw_count_; }
   uint64_t write_beats() const { return w_count_; }
@@ -270,6 +281,12 @@ class AxiMem {
   uint32_t line_length_ = 0;
   uint32_t line_bytes_ = 0;
   uint32_t line_stride_ = 0;
+
+  // held read beat
+  bool hold_on_ = false;
+  bool hold_waiting_ = false;
+  uint32_t hold_addr_ = 0;
+  uint64_t hold_release_ = 0;
 
   // statistics
   uint32_t watch_addr_ = 0xFFFFFFFFu;

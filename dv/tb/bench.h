@@ -62,6 +62,7 @@ constexpr int      kPhases        = 10;
 constexpr int      kCounters      = 8;
 constexpr uint32_t kCounterMax    = 65535;
 constexpr int      kCommitWithin  = 4;
+constexpr int      kCommitIrq     = 3;  // trailer beat to MODEL_OK, CAUSE and LOAD_DONE read, and irq
 constexpr uint32_t kOrbitTest     = 100;
 constexpr uint64_t kRateSettle    = 3;
 constexpr uint32_t kRateWindow    = 50;
@@ -148,11 +149,34 @@ inline const RegInfo* find_reg(uint32_t offset) {
   return nullptr;
 }
 
-inline uint32_t lane_mask(uint32_t strb) {
-  uint32_t mask = 0;
-  for (int i = 0; i < 4; ++i)
-    if (strb & (1u << i)) mask |= 0xFFu << (8 * i);
-  return mask;
+// Bits of a register as the model's strobe rules take them
+inline etn::RegBits reg_bits(const RegInfo& info) {
+  etn::RegBits bits;
+  switch (info.kind) {
+    case Kind::Rw:
+      bits.kind = etn::RegKind::ReadWrite;
+      bits.fields = info.mask;
+      if (info.offset == ETN_CTRL) bits.commands = ETN_CTRL_LOAD | ETN_CTRL_ABORT;
+      bits.action = info.offset == ETN_RATE_WINDOW || (info.offset >= ETN_PRESCALE(0) && info.offset <= ETN_PRESCALE(3));
+      break;
+    case Kind::IrqStatus:
+      bits.kind = etn::RegKind::W1c;
+      bits.fields = (1u << 10) - 1;
+      break;
+    case Kind::Counter:
+    case Kind::SpySkipped:
+      bits.kind = etn::RegKind::Clear;
+      break;
+    default:
+      break;
+  }
+  return bits;
+}
+
+inline etn::RegWrite write_effect(const AxilWrite& write, uint32_t old) {
+  const RegInfo* info = find_reg(write.addr);
+  if (!info) return etn::RegWrite{old, 0, 0, false};
+  return etn::write_register(reg_bits(*info), old, write.data, write.strb);
 }
 
 inline std::string hex(uint64_t value) {
@@ -238,6 +262,72 @@ struct RateMirror {
   }
 
   bool settling(uint64_t cycle) const { return closed && cycle <= close_cycle + kRateSettle; }
+};
+
+// =============================================================================
+// Error counters and their interrupt bits
+// =============================================================================
+// The model counts an error in the step() of its decision cycle d, and the
+// register takes it at the end of cycle d + 1. A read accepted in cycle r
+// therefore shows the errors decided up to r - 2, and a clear or W1C accepted
+// in cycle c removes those decided up to c - 2 and keeps one decided in c - 1.
+constexpr int      kInputCounters = 6;  // ERR_SHORT to ERR_STRAY raise INPUT_ERR
+constexpr int      kOrbitCounter  = 6;
+constexpr uint32_t kIrqErrorBits  = ETN_IRQ_INPUT_ERR | ETN_IRQ_ORBIT_ERR;
+constexpr uint64_t kDecisionKeep  = 4096;  // cycles of decisions kept for the read statistics
+
+struct ErrorHistory {
+  std::array<uint64_t, kCounters> decided{};  // totals decided up to cycle c - 1
+  std::array<uint64_t, kCounters> shown{};    // totals decided up to cycle c - 2
+  std::array<uint64_t, kCounters> cleared{};  // shown at the last clear
+  uint64_t input_cleared = 0;
+  uint64_t orbit_cleared = 0;
+  std::array<std::deque<uint64_t>, kCounters> cycles;  // recent decision cycles
+
+  // at the start of cycle c, with the model stepped through cycle c - 1
+  void advance(const etn::Counters& totals, uint64_t cycle) {
+    for (int i = 0; i < kCounters; ++i) {
+      size_t index = static_cast<size_t>(i);
+      shown[index] = decided[index];
+      uint32_t total = counter_total(totals, i);
+      if (total != decided[index] && cycle) cycles[index].push_back(cycle - 1);
+      decided[index] = total;
+      while (!cycles[index].empty() && cycles[index].front() + kDecisionKeep < cycle) cycles[index].pop_front();
+    }
+  }
+
+  uint32_t counter(int index) const {
+    size_t i = static_cast<size_t>(index);
+    return static_cast<uint32_t>(std::min<uint64_t>(shown[i] - cleared[i], kCounterMax));
+  }
+
+  uint64_t input_shown() const {
+    uint64_t sum = 0;
+    for (int i = 0; i < kInputCounters; ++i) sum += shown[static_cast<size_t>(i)];
+    return sum;
+  }
+
+  uint32_t irq_bits() const {
+    uint32_t bits = 0;
+    if (input_shown() != input_cleared) bits |= ETN_IRQ_INPUT_ERR;
+    if (shown[kOrbitCounter] != orbit_cleared) bits |= ETN_IRQ_ORBIT_ERR;
+    return bits;
+  }
+
+  void clear(int index) { cleared[static_cast<size_t>(index)] = shown[static_cast<size_t>(index)]; }
+
+  void clear_irq(uint32_t bits) {
+    if (bits & ETN_IRQ_INPUT_ERR) input_cleared = input_shown();
+    if (bits & ETN_IRQ_ORBIT_ERR) orbit_cleared = shown[kOrbitCounter];
+  }
+
+  // a decision in one of the two cycles before a read, where its timing shows
+  bool at_edge(int index, uint64_t read_cycle) const {
+    const std::deque<uint64_t>& recent = cycles[static_cast<size_t>(index)];
+    for (auto cycle = recent.rbegin(); cycle != recent.rend() && *cycle + 2 >= read_cycle; ++cycle)
+      if (*cycle < read_cycle) return true;
+    return false;
+  }
 };
 
 // =============================================================================
@@ -337,6 +427,7 @@ struct LoadSpec {
   uint32_t inject_resp = kRespOkay;
   bool need_outstanding = false;  // reads must be outstanding at the injected beat
   int forced_cause = -1;          // cause the scenario causes, such as ABORT
+  uint32_t load_strb = 0xF;       // WSTRB of the LOAD write, lanes left low carry ones
   std::string label = "load";
 };
 
@@ -382,6 +473,7 @@ class Bench {
   void irq_cycle();
   void irq_service();
   void irq_report(const std::string& name);
+  void error_report();
   int spy_irq_bit(size_t bit, uint64_t cycle) const;
   int play_irq_bit(size_t bit, uint64_t cycle) const;
 
@@ -406,6 +498,8 @@ class Bench {
   void test_load_in_run();
   void test_bad_load();
   void test_abort();
+  void test_abort_commit();
+  void test_regs_strobe();
   void test_load_twice();
   void test_stride();
   void test_reset_mid();
@@ -467,9 +561,12 @@ class Bench {
   bool model_ok_ = false;
   std::vector<AxilWrite> accepted_;
   std::array<bool, 4> prescale_write_{};
-  etn::Counters counters_now_;
-  std::array<uint32_t, kCounters> counter_base_{};
-  bool counter_free_ = false;
+  ErrorHistory errors_;
+  uint64_t counter_reads_exact_ = 0;
+  uint64_t counter_reads_edge_ = 0;
+  uint64_t counter_reads_masked_ = 0;
+  uint64_t irq_error_reads_ = 0;
+  uint64_t irq_error_edge_ = 0;
   RateMirror rate_;
   uint64_t rate_compared_ = 0;
   uint64_t rate_write_on_release_ = 0;
@@ -607,6 +704,8 @@ class Bench {
   int play_held_max_ = 0;
   uint64_t play_reads_exact_ = 0;
   uint64_t play_reads_unsure_ = 0;
+  uint64_t play_enable_cycle_ = 0;
+  int play_loader_max_ = 0;  // loader reads outstanding after an AR beside playback
 
   // runs for coverage holes (cover_tests.cpp)
   void add_cover_tests(std::map<std::string, void (Bench::*)()>& tests);
@@ -615,7 +714,6 @@ class Bench {
   // mixed scenarios (mix_tests.cpp)
   void add_mix_tests(std::map<std::string, void (Bench::*)()>& tests);
   void mix_begin();
-  void mix_lag(AxilRead& read, uint64_t cycle);
   void mix_poll();
   void mix_tick();
   void mix_run(int64_t target);
@@ -633,8 +731,6 @@ class Bench {
   uint64_t mix_next_access_ = 0;
   uint64_t mix_reg_reads_ = 0;
   uint64_t mix_reg_writes_ = 0;
-  uint64_t mix_lag_reads_ = 0;
-  std::deque<std::pair<uint64_t, etn::Counters>> mix_counters_;  // totals at the start of recent cycles
   bool mix_record_ = false;
   uint64_t mix_taken_ = 0;
   std::map<uint64_t, std::array<uint8_t, 16>> mix_words_;  // model word of each crossing

@@ -148,7 +148,7 @@ void Bench::tick() {
   irq_ = top.irq;
 
   // handshakes; reads see the registers as they stand at the start of the cycle
-  counters_now_ = model_.counters();
+  errors_.advance(model_.counters(), cycle_);
   accepted_.clear();
   prescale_write_ = {};
   if (!rst_n_ && !rst_n_before_ && irq_) fail("irq high in reset");
@@ -236,7 +236,7 @@ void Bench::reset_mirror() {
   cause_ = ETN_CAUSE_NONE;
   crc_known_ = true;
   crc_ = 0;
-  counter_base_ = {};
+  errors_ = ErrorHistory{};
   aborted_ = false;
   rate_ = RateMirror{};
   spy_reset_mirror();
@@ -328,16 +328,12 @@ void Bench::expect_read(AxilRead& read, uint64_t cycle) {
         read.expected = model_.orbit_count();
       }
       break;
-    case Kind::Counter: {
-      uint32_t total = counter_total(counters_now_, info->index);
-      uint32_t since = total - counter_base_[static_cast<size_t>(info->index)];
-      read.expected = std::min(since, kCounterMax);
-      if (counter_free_) read.mask = 0;
+    case Kind::Counter:
+      read.expected = errors_.counter(info->index);
       break;
-    }
     case Kind::IrqStatus:
-      read.expected = 0;
-      read.mask = 0xFFFFFFF0u;
+      read.expected = errors_.irq_bits();
+      read.mask = ~(ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR);
       spy_expect_read(read, cycle, *info);
       break;
     case Kind::SpyFrame:
@@ -374,6 +370,24 @@ void Bench::check_read(AxilRead& read, uint64_t cycle) {
     fail(cycle, "read " + name + " (AR at cycle " + std::to_string(read.ar_cycle) + "): " + hex(read.rdata) +
                     ", expected " + hex(read.expected) + " under mask " + hex(read.mask));
 
+  // error counters and bits compared at their exact counting cycle
+  if (info && info->kind == Kind::Counter) {
+    if (read.mask != 0xFFFFFFFFu) {
+      ++counter_reads_masked_;
+    } else {
+      ++counter_reads_exact_;
+      if (errors_.at_edge(info->index, read.ar_cycle)) ++counter_reads_edge_;
+    }
+  }
+  if (info && info->kind == Kind::IrqStatus && (read.mask & kIrqErrorBits) == kIrqErrorBits) {
+    ++irq_error_reads_;
+    for (int index = 0; index <= kOrbitCounter; ++index)
+      if (errors_.at_edge(index, read.ar_cycle)) {
+        ++irq_error_edge_;
+        break;
+      }
+  }
+
   // end of a load that fails
   if (info && info->kind == Kind::Status && load_running_ && read.ar_cycle > load_cycle_ &&
       !(read.rdata & ETN_STATUS_BUSY)) {
@@ -399,7 +413,7 @@ void Bench::accept_write(AxilWrite& write, uint64_t cycle) {
                 info ? info->name : hex(write.addr).c_str(), hex(write.data).c_str(), write.strb);
   write.expected_resp = info ? kRespOkay : kRespSlverr;
   for (int c = 0; c < 4; ++c)
-    if (write.addr == ETN_PRESCALE(c)) prescale_write_[static_cast<size_t>(c)] = true;
+    if (write.addr == ETN_PRESCALE(c) && write_effect(write, 0).action) prescale_write_[static_cast<size_t>(c)] = true;
   accepted_.push_back(write);
   if (after_accept_) after_accept_(write, cycle);
 }
@@ -407,20 +421,18 @@ void Bench::accept_write(AxilWrite& write, uint64_t cycle) {
 void Bench::apply_write(const AxilWrite& write, uint64_t cycle) {
   const RegInfo* info = find_reg(write.addr);
   if (!info) return;
-  uint32_t lanes = lane_mask(write.strb);
-  if (info->kind == Kind::Rw) {
-    uint32_t& value = rw_[info->offset];
-    value = ((value & ~lanes) | (write.data & lanes)) & info->mask;
-  }
-  if (info->offset == ETN_RATE_WINDOW) {
+  etn::RegWrite effect = write_effect(write, info->kind == Kind::Rw ? rw_[info->offset] : 0);
+  if (info->kind == Kind::Rw) rw_[info->offset] = effect.value;
+  if (info->offset == ETN_RATE_WINDOW && effect.action) {
     if (rate_.release_cycle == cycle && model_.locked()) ++rate_write_on_release_;
     rate_.write(rw_[ETN_RATE_WINDOW], cycle);
   }
-  if (info->kind == Kind::Counter) counter_base_[static_cast<size_t>(info->index)] = counter_total(counters_now_, info->index);
+  if (info->kind == Kind::Counter && effect.action) errors_.clear(info->index);
+  if (info->kind == Kind::IrqStatus) errors_.clear_irq(effect.cleared);
 
   if (info->offset == ETN_CTRL) {
-    bool load = (write.data & lanes & ETN_CTRL_LOAD) != 0;
-    bool abort = (write.data & lanes & ETN_CTRL_ABORT) != 0;
+    bool load = (effect.command & ETN_CTRL_LOAD) != 0;
+    bool abort = (effect.command & ETN_CTRL_ABORT) != 0;
     if (abort) {
       if (load_running_) {
         aborted_ = true;
@@ -529,7 +541,8 @@ void Bench::begin_load(const LoadSpec& spec) {
   write(ETN_MODEL_LEN, length);
   write(ETN_MODEL_LINE, spec.line);
   write(ETN_MODEL_STRIDE, spec.stride);
-  write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD);
+  uint32_t lanes = etn::strobe_lanes(spec.load_strb);
+  write(ETN_CTRL, (((rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD) & lanes) | ~lanes, spec.load_strb);
   if (!load_running_) fail(spec.label + ": LOAD written while a load was still running");
 }
 
@@ -573,8 +586,8 @@ namespace {
 
 constexpr uint32_t kIrqSpyBits[3]  = {ETN_IRQ_SPY_START, ETN_IRQ_SPY_DONE, ETN_IRQ_SPY_ERR};
 constexpr uint32_t kIrqPlayBits[3] = {ETN_IRQ_PLAY_START, ETN_IRQ_PLAY_DONE, ETN_IRQ_PLAY_ERR};
-constexpr uint32_t kIrqModelled    = ETN_IRQ_SPY_START | ETN_IRQ_SPY_DONE | ETN_IRQ_SPY_ERR | ETN_IRQ_PLAY_START |
-                                  ETN_IRQ_PLAY_DONE | ETN_IRQ_PLAY_ERR;
+constexpr uint32_t kIrqModelled    = ETN_IRQ_INPUT_ERR | ETN_IRQ_ORBIT_ERR | ETN_IRQ_SPY_START | ETN_IRQ_SPY_DONE |
+                                  ETN_IRQ_SPY_ERR | ETN_IRQ_PLAY_START | ETN_IRQ_PLAY_DONE | ETN_IRQ_PLAY_ERR;
 constexpr uint32_t kIrqBits        = 10;
 constexpr uint64_t kIrqDelay       = 40;  // service latency, cycles
 constexpr size_t   kIrqSpyFirst    = 4;
@@ -592,6 +605,12 @@ void Bench::irq_cycle() {
   bool set = false;
   bool unsure = (enabled & ~kIrqModelled) != 0;
   std::string holding;
+  uint32_t errors = errors_.irq_bits() & enabled;
+  for (size_t bit = 2; bit < 4; ++bit)
+    if (errors & (1u << bit)) {
+      set = true;
+      holding += std::string(holding.empty() ? "" : ", ") + kIrqNames[bit];
+    }
   for (size_t bit = 0; bit < 3; ++bit) {
     const int states[2] = {spy_irq_bit(bit, cycle_), play_irq_bit(bit, cycle_)};
     const uint32_t masks[2] = {kIrqSpyBits[bit], kIrqPlayBits[bit]};
@@ -654,6 +673,16 @@ void Bench::irq_report(const std::string& name) {
               static_cast<unsigned long long>(irq_expected_high_), static_cast<unsigned long long>(irq_unsure_),
               static_cast<unsigned long long>(irq_high_),
               static_cast<unsigned long long>(irq_faults_), bits.c_str());
+}
+
+void Bench::error_report() {
+  std::printf("note: %s: %llu counter reads compared exactly at their counting cycle (%llu within two cycles of a "
+              "decision of their counter), %llu masked; %llu IRQ_STATUS reads with INPUT_ERR and ORBIT_ERR compared "
+              "(%llu within two cycles of a decision)\n",
+              options_.test.c_str(), static_cast<unsigned long long>(counter_reads_exact_),
+              static_cast<unsigned long long>(counter_reads_edge_),
+              static_cast<unsigned long long>(counter_reads_masked_), static_cast<unsigned long long>(irq_error_reads_),
+              static_cast<unsigned long long>(irq_error_edge_));
 }
 
 void Bench::finish_load() {
@@ -863,24 +892,43 @@ void Bench::test_regs() {
   if (!same_cycle) fail("regs: AR and write acceptance never met in one cycle, the case was not exercised");
   write(ETN_MODEL_STRIDE, ETN_RST_MODEL_STRIDE);
 
-  // traffic with an error in every crossing
+  // traffic with an error in every crossing, irq following the error bits.
+  // The pin check starts before the enable write, because a rise with the
+  // check off is taken as a load commit.
   load(good_load());
   set_run(true);
   start_stream();
   run_to(20);
+  irq_check_ = true;
+  write(ETN_IRQ_ENABLE, kIrqErrorBits);
   stream_.force(crossing() + 1, EventOp::Miss);
   run_to(crossing() + 4);
   uint32_t pending = read(ETN_IRQ_STATUS);
   if (!(pending & ETN_IRQ_INPUT_ERR)) fail("regs: IRQ_STATUS.INPUT_ERR clear while every crossing is missing");
 
-  // W1C and RC clear against the event, swept over the ten phases. The event
-  // cycle is not fixed by the interface, so exactly one phase must see it.
+  // reads swept over the ten phases, so that one is accepted in each of the
+  // two cycles after the phase-9 decision of a missing event
+  std::array<bool, kPhases> read_phases{};
+  for (int offset = 0; offset < kPhases; ++offset) {
+    wait_until([&] { return (cycle_ - stream_.lock_cycle()) % kPhases == static_cast<uint64_t>(offset); }, 20,
+               "phase alignment");
+    ReadHandle swept = axil_.read(ETN_ERR_MISSING);
+    wait_until([&] { return swept->done; }, kAccessLimit, "swept read");
+    read_phases[(swept->ar_cycle - stream_.lock_cycle()) % kPhases] = true;
+    idle(7);
+  }
+  if (!read_phases[0] || !read_phases[1])
+    fail("regs: no ERR_MISSING read was accepted in one of the two cycles after a phase-9 decision, the case was "
+         "not exercised");
+
+  // W1C and RC clear against the event, swept over the ten phases. Only the
+  // clear accepted in the cycle after the phase-9 decision keeps it, so
+  // exactly one phase must see it, and every read is compared exactly.
   for (int kind = 0; kind < 2; ++kind) {
     uint32_t target = kind == 0 ? ETN_IRQ_STATUS : ETN_ERR_MISSING;
     uint32_t clear = kind == 0 ? ETN_IRQ_INPUT_ERR : 0;
     int hits = 0;
     int exercised = 0;
-    counter_free_ = true;
     for (int offset = 0; offset < kPhases; ++offset) {
       wait_until([&] { return (cycle_ - stream_.lock_cycle()) % kPhases == static_cast<uint64_t>(offset); }, 20,
                  "phase alignment");
@@ -906,12 +954,167 @@ void Bench::test_regs() {
   }
   stream_.force(crossing() + 1, EventOp::Ok);
   run_to(crossing() + 3);
-  counter_free_ = false;
   clear_counters();
   write(ETN_IRQ_STATUS, ETN_IRQ_INPUT_ERR);
   if (read(ETN_IRQ_STATUS) & ETN_IRQ_INPUT_ERR) fail("regs: INPUT_ERR still set after W1C with valid events only");
   stream_.release();
   run_to(static_cast<int64_t>(options_.crossings));
+  finish();
+  irq_report("regs");
+}
+
+// Writes under every WSTRB value to every kind of register bit. Each write is
+// followed by a read of every register, compared with the mirror, which
+// applies the strobes by the model's rules.
+void Bench::test_regs_strobe() {
+  const uint32_t kCtrlQuiet = ETN_CTRL_RUN | ETN_CTRL_SPY_SCORE | ETN_CTRL_SPY_PARK | ETN_CTRL_PLAY_PARK;
+  uint64_t writes = 0;
+  auto strobed = [&](uint32_t addr, uint32_t data, uint32_t strb) {
+    write(addr, data, strb);
+    ++writes;
+    check_all_registers();
+  };
+  check_all_registers();
+
+  // RW fields, every strobe value. CTRL keeps SPY_EN and PLAY_EN clear.
+  for (const RegInfo& info : kRegs) {
+    if (info.kind != Kind::Rw) continue;
+    for (uint32_t strb = 0; strb < 16; ++strb) {
+      uint32_t data = static_cast<uint32_t>(rng_());
+      if (info.offset == ETN_CTRL) data &= ~(ETN_CTRL_SPY_EN | ETN_CTRL_PLAY_EN | ETN_CTRL_LOAD | ETN_CTRL_ABORT);
+      if (info.offset == ETN_CTRL) data |= 0xFFFF0000u & ~kCtrlQuiet;
+      strobed(info.offset, data, strb);
+    }
+    uint32_t restore = info.reset;
+    if (info.offset == ETN_CTRL) restore = 0;
+    write(info.offset, restore);
+  }
+
+  // read-only registers and unmapped offsets
+  for (const RegInfo& info : kRegs)
+    if (info.kind != Kind::Rw && info.kind != Kind::Counter && info.kind != Kind::IrqStatus &&
+        info.kind != Kind::SpySkipped)
+      for (uint32_t strb = 0; strb < 16; ++strb) strobed(info.offset, 0xFFFFFFFFu ^ (strb << 4), strb);
+  for (uint32_t strb = 0; strb < 16; strb += 5) strobed(kUnmapped[strb % 16], 0xFFFFFFFFu, strb);
+
+  // LOAD without lane 0 starts nothing, with the parameters at reset
+  mem_.clear_stats();
+  for (uint32_t strb : {0x0u, 0x2u, 0x4u, 0x8u, 0xEu}) {
+    uint32_t lanes = etn::strobe_lanes(strb);
+    strobed(ETN_CTRL, ((rw_[ETN_CTRL] & kCtrlRw) & lanes) | (~lanes & 0xFFFFFFFFu) | ETN_CTRL_LOAD, strb);
+  }
+  idle(40);
+  uint32_t pending = read(ETN_IRQ_STATUS);
+  uint32_t status = read(ETN_STATUS);
+  if (mem_.loader_requests() || (pending & 0x3u) || (status & ETN_STATUS_BUSY) ||
+      ETN_STATUS_CAUSE(status) != ETN_CAUSE_NONE)
+    fail("regs_strobe: LOAD with lane 0 low acted (IRQ_STATUS " + hex(pending) + ", STATUS " + hex(status) + ")");
+
+  // LOAD on lane 0 alone, then ABORT without lane 0 and with it, while the
+  // trailer beat is held so the load cannot end on its own
+  load(good_load());
+  LoadSpec spec = second_load("load started by lane 0 alone");
+  spec.load_strb = 0x1;
+  uint32_t length = static_cast<uint32_t>(spec.image.size());
+  begin_load(spec);
+  mem_.hold_beat(spec.base + length - 16);
+  wait_until([&] { return mem_.beat_waiting(); }, load_limit_, "trailer beat held");
+  uint32_t ctrl = rw_[ETN_CTRL] & kCtrlRw;
+  for (uint32_t strb : {0x0u, 0x2u, 0x4u, 0x8u, 0xEu}) {
+    uint32_t lanes = etn::strobe_lanes(strb);
+    strobed(ETN_CTRL, (ctrl & lanes) | (~lanes & 0xFFFFFFFFu) | ETN_CTRL_ABORT, strb);
+  }
+  if (!load_running_ || aborted_) fail("regs_strobe: ABORT with lane 0 low acted");
+  strobed(ETN_CTRL, (ctrl & 0xFFu) | 0xFFFFFF00u | ETN_CTRL_ABORT, 0x1);
+  if (!aborted_) fail("regs_strobe: the testbench did not take ABORT on lane 0 as acting");
+  mem_.release_beat(cycle_ + 1);
+  finish_load();
+  check_all_registers();
+
+  // committed load, traffic of valid events, then input and orbit errors
+  LoadSpec again = good_load();
+  again.label = "load after the strobed ABORT";
+  load(again);
+  set_run(true);
+  start_stream();
+  stream_.force(0, EventOp::Ok);
+  run_to(20);
+
+  // W1C lanes: LOAD_DONE, LOAD_ERR, INPUT_ERR and ORBIT_ERR in lane 0 are
+  // mirrored here, and the mirror of the spy and playback bits is generic
+  const uint32_t kIrqLow = ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR | ETN_IRQ_INPUT_ERR | ETN_IRQ_ORBIT_ERR;
+  const std::vector<std::vector<uint32_t>> rounds = {{0x0, 0x4, 0x8, 0xC, 0x2, 0x1}, {0xE, 0x3}, {0xD, 0xF}};
+  for (const auto& round : rounds) {
+    stream_.force(crossing() + 1, EventOp::Miss);
+    stream_.extra_marker(crossing() + 3, 4);
+    run_to(crossing() + 4);
+    stream_.force(crossing() + 1, EventOp::Ok);
+    run_to(crossing() + 4);
+    uint32_t expected = ETN_IRQ_INPUT_ERR | ETN_IRQ_ORBIT_ERR;
+    if (&round == &rounds[0]) expected |= ETN_IRQ_LOAD_DONE;
+    uint32_t seen = read(ETN_IRQ_STATUS) & kIrqLow;
+    if (seen != expected)
+      fail("regs_strobe: IRQ_STATUS low bits " + hex(seen) + " before the W1C round, expected " + hex(expected));
+    for (uint32_t strb : round) {
+      uint32_t data = strb == 0x3 ? 0x3FFu : 0xFFFFFFFFu;
+      strobed(ETN_IRQ_STATUS, data, strb);
+      expected &= ~etn::write_register(reg_bits(*find_reg(ETN_IRQ_STATUS)), 0, data, strb).cleared;
+      uint32_t low = read(ETN_IRQ_STATUS) & kIrqLow;
+      if (low != expected)
+        fail("regs_strobe: IRQ_STATUS low bits " + hex(low) + " after W1C with WSTRB " + hex(strb) + ", expected " +
+             hex(expected));
+    }
+  }
+
+  // RC counters: every ERR counter cleared twice, so every strobe value is
+  // used once. Errors of every kind come first, then valid events only.
+  const EventOp kErrors[] = {EventOp::Short, EventOp::Long, EventOp::Late, EventOp::Miss, EventOp::Extra,
+                             EventOp::Stray};
+  for (uint32_t round = 0; round < 2; ++round) {
+    for (EventOp op : kErrors) {
+      stream_.force(crossing() + 1, op);
+      run_to(crossing() + 3);
+    }
+    stream_.extra_marker(crossing() + 2, 7);
+    stream_.force(crossing() + 1, EventOp::Ok);
+    run_to(crossing() + 6);
+    int index = 0;
+    for (const RegInfo& info : kRegs) {
+      if (info.kind != Kind::Counter) continue;
+      uint32_t strb = round * 8 + static_cast<uint32_t>(index++);
+      uint32_t before = read(info.offset);
+      strobed(info.offset, static_cast<uint32_t>(rng_()), strb);
+      uint32_t after = read(info.offset);
+      if (after != 0) fail(std::string("regs_strobe: ") + info.name + " reads " + std::to_string(after) +
+                           " after a write with WSTRB " + hex(strb));
+      if (before == 0 && info.offset != ETN_ERR_PLAY)
+        std::printf("note: regs_strobe: %s was 0 before its clear with WSTRB %s\n", info.name, hex(strb).c_str());
+    }
+  }
+  strobed(ETN_SPY_SKIPPED, 0xFFFFFFFFu, 0x0);
+  strobed(ETN_SPY_SKIPPED, 0, 0x5);
+
+  // PRESCALE count reset and RATE_WINDOW restart by writes with WSTRB 0,
+  // and partial writes of both fields, under traffic
+  write(ETN_PRESCALE(0), 3);
+  write(ETN_PRESCALE(1), 0x0102);
+  write(ETN_RATE_WINDOW, 25);
+  for (int step = 0; step < 12; ++step) {
+    run_to(crossing() + 5 + static_cast<int64_t>(rng_() % 7));
+    idle(rng_() % kPhases);
+    uint32_t data = static_cast<uint32_t>(rng_());
+    switch (step % 4) {
+      case 0: strobed(ETN_PRESCALE(0), data, 0x0); break;
+      case 1: strobed(ETN_RATE_WINDOW, data, 0x0); break;
+      case 2: strobed(ETN_PRESCALE(1), (data & 0xFF00u) | 0x2u, step % 8 == 2 ? 0x1 : 0x2); break;
+      default: strobed(ETN_RATE_WINDOW, (data & 0xFFFF0000u) | (20u + step), 0x1); break;
+    }
+  }
+
+  std::printf("note: regs_strobe: %llu strobed writes, each followed by a read of every register\n",
+              static_cast<unsigned long long>(writes));
+  stream_.release();
+  run_to(std::max<int64_t>(crossing() + 20, static_cast<int64_t>(options_.crossings)));
   finish();
 }
 
@@ -1117,6 +1320,168 @@ void Bench::test_abort() {
   finish();
 }
 
+// ABORT accepted around the commit. The trailer beat is held and presented
+// in a chosen cycle t, and the ABORT write is accepted in cycle t + offset.
+// STATUS or IRQ_STATUS is read on both sides of the cycle in which the
+// outcome must first read, in one of two phases per offset.
+void Bench::test_abort_commit() {
+  auto commit_delay = [&](const std::string& label) {
+    if (committed_ && commit_cycle_ != mem_.watch_cycle() + kCommitIrq)
+      fail(label + ": irq rose " + std::to_string(commit_cycle_ - mem_.watch_cycle()) +
+           " cycles after the trailer beat, expected " + std::to_string(kCommitIrq));
+  };
+  load(good_load());
+  commit_delay("first load");
+  set_run(true);
+  start_stream();
+  run_to(20);
+
+  // acceptance lag of a write presented at once on an idle port
+  int64_t lag = -1;
+  for (int probe = 0; probe < 3; ++probe) {
+    wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
+    WriteHandle handle = axil_.write(ETN_IRQ_ENABLE, rw_[ETN_IRQ_ENABLE], 0xF, 0, 0);
+    wait_until([&] { return handle->done; }, kAccessLimit, "probe write");
+    int64_t seen = static_cast<int64_t>(handle->accept_cycle - handle->start_cycle);
+    if (lag >= 0 && seen != lag) fail("abort_commit: write acceptance lag " + std::to_string(seen) + " after " +
+                                      std::to_string(lag) + ", the ABORT cycle cannot be placed");
+    lag = seen;
+  }
+  if (lag > 8) throw std::runtime_error("abort_commit: write acceptance lag " + std::to_string(lag) + " cycles");
+
+  struct Case {
+    int offset;          // ABORT acceptance cycle less the trailer cycle t
+    uint32_t read_addr;  // register read around the first cycle of the outcome
+    int phase;           // reads at first - 2 + phase and first + phase
+    const char* trailer; // "ok", "slverr", "decerr" or "crc"
+  };
+  std::vector<Case> cases;
+  for (int offset = -2; offset <= 4; ++offset)
+    for (uint32_t addr : {ETN_STATUS, ETN_IRQ_STATUS})
+      for (int phase = 0; phase < 2; ++phase)
+        if (offset >= 1 || (addr == ETN_STATUS && phase == 0)) cases.push_back({offset, addr, phase, "ok"});
+  cases.push_back({1, ETN_STATUS, 0, "slverr"});
+  cases.push_back({1, ETN_STATUS, 0, "decerr"});
+  cases.push_back({1, ETN_STATUS, 0, "crc"});
+  cases.push_back({2, ETN_STATUS, 0, "slverr"});
+  cases.push_back({2, ETN_STATUS, 0, "decerr"});
+  cases.push_back({2, ETN_STATUS, 0, "crc"});
+  cases.push_back({0, ETN_STATUS, 0, "crc"});
+  cases.push_back({0, ETN_STATUS, 0, "slverr"});
+
+  int index = 0;
+  int exercised = 0;
+  for (const Case& item : cases) {
+    std::string trailer = item.trailer;
+    LoadSpec spec = index++ % 2 ? second_load("") : good_load();
+    uint32_t length = static_cast<uint32_t>(spec.image.size());
+    if (trailer == "crc") {
+      spec.image[length - 16] ^= 0x01;
+    } else if (trailer != "ok") {
+      spec.inject_offset = length - 16;
+      spec.inject_resp = trailer == "slverr" ? kRespSlverr : kRespDecerr;
+    }
+    spec.label = "ABORT at t" + std::string(item.offset < 0 ? "" : "+") + std::to_string(item.offset) + ", " +
+                 (item.read_addr == ETN_STATUS ? "STATUS" : "IRQ_STATUS") + " phase " + std::to_string(item.phase) +
+                 ", trailer " + trailer;
+
+    // outcome by the acceptance cycle of the ABORT. A failed trailer beat
+    // records its cause in cycle t + 1, and DRAIN reads set from t + 2.
+    int cause = ETN_CAUSE_ABORT;
+    if (item.offset >= 3) cause = ETN_CAUSE_OK;
+    if (item.offset >= 1 && trailer != "ok")
+      cause = trailer == "crc" ? ETN_CAUSE_CRC : trailer == "slverr" ? ETN_CAUSE_SLVERR : ETN_CAUSE_DECERR;
+    if (item.offset >= 3 && trailer != "ok") throw std::logic_error("abort_commit: no outcome for this case");
+    int64_t first = item.offset == 1 ? 4 : 3;  // from t, where the outcome first reads
+    bool timed = item.offset >= 1 && trailer == "ok";
+
+    begin_load(spec);
+    uint32_t trailer_addr = spec.base + ((length - 16) / spec.line) * spec.stride + (length - 16) % spec.line;
+    mem_.hold_beat(trailer_addr);
+    wait_until([&] { return mem_.beat_waiting(); }, load_limit_, spec.label + ": trailer beat held");
+    wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
+
+    // trailer in cycle t, ABORT accepted in t + offset, reads around t + first
+    uint64_t accept = cycle_ + 10;
+    uint64_t t = accept - static_cast<uint64_t>(item.offset);
+    uint64_t start = accept - static_cast<uint64_t>(lag);
+    std::array<uint64_t, 2> read_at = {t + first - 2 + item.phase, t + first + item.phase};
+    mem_.release_beat(t);
+    WriteHandle abort_write;
+    std::array<ReadHandle, 2> reads;
+    while (!(abort_write && abort_write->done && cycle_ > t + 5 && (!timed || (reads[1] && reads[1]->done)))) {
+      if (cycle_ == start) abort_write = axil_.write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_ABORT, 0xF, 0, 0);
+      for (size_t i = 0; i < 2; ++i)
+        if (timed && cycle_ == read_at[i]) {
+          reads[i] = axil_.read(item.read_addr, 0);
+          reads[i]->r_hold = 0;
+        }
+      if (cycle_ > t + 40) {
+        fail(spec.label + ": ABORT write or reads not done 40 cycles after the trailer");
+        throw RunAbort("watchdog");
+      }
+      tick();
+    }
+
+    // placement
+    bool placed = mem_.watch_seen() && mem_.watch_cycle() == t && abort_write->accept_cycle == accept;
+    for (size_t i = 0; i < 2 && timed; ++i) placed = placed && reads[i]->ar_cycle == read_at[i];
+    if (!placed) {
+      fail(spec.label + ": trailer at cycle " + std::to_string(mem_.watch_cycle()) + ", ABORT accepted at " +
+           std::to_string(abort_write->accept_cycle) + ", planned " + std::to_string(t) + " and " + std::to_string(accept) +
+           ", the case was not exercised");
+    } else {
+      ++exercised;
+    }
+    expected_cause_ = cause;
+    expect_commit_ = cause == ETN_CAUSE_OK;
+
+    // reads before and from the first cycle of the outcome
+    for (size_t i = 0; i < 2 && timed; ++i) {
+      bool after = reads[i]->ar_cycle >= t + static_cast<uint64_t>(first);
+      uint32_t value = reads[i]->rdata;
+      std::string where = " read at t+" + std::to_string(reads[i]->ar_cycle - t) + ": " + hex(value);
+      if (item.read_addr == ETN_STATUS) {
+        bool busy = (value & ETN_STATUS_BUSY) != 0;
+        bool model_ok = (value & ETN_STATUS_MODEL_OK) != 0;
+        if (!after && (!busy || model_ok)) fail(spec.label + ": STATUS" + where + ", expected BUSY set, MODEL_OK clear");
+        if (after && (busy || (value & ETN_STATUS_DRAIN) || model_ok != (cause == ETN_CAUSE_OK) ||
+                      ETN_STATUS_CAUSE(value) != static_cast<uint32_t>(cause)))
+          fail(spec.label + ": STATUS" + where + ", expected BUSY and DRAIN clear, CAUSE " + std::to_string(cause));
+      } else {
+        uint32_t load_bits = value & (ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR);
+        uint32_t want = !after ? 0 : cause == ETN_CAUSE_OK ? ETN_IRQ_LOAD_DONE : ETN_IRQ_LOAD_ERR;
+        if (load_bits != want) fail(spec.label + ": IRQ_STATUS" + where + ", expected LOAD_DONE and LOAD_ERR " + hex(want));
+      }
+    }
+    finish_load();
+    if (committed_ && commit_cycle_ != t + kCommitIrq)
+      fail(spec.label + ": irq rose at t+" + std::to_string(commit_cycle_ - t) + ", expected t+" +
+           std::to_string(kCommitIrq));
+
+    // MODEL_CRC over every word before the trailer
+    bool abort_at_trailer = cause == ETN_CAUSE_ABORT && item.offset >= 1;
+    if (cause == ETN_CAUSE_OK || cause == ETN_CAUSE_CRC || abort_at_trailer) {
+      crc_known_ = true;
+      crc_ = crc32_bytes(pending_bytes_.data(), length - 16);
+      read(ETN_MODEL_CRC);
+    }
+    if ((cause == ETN_CAUSE_OK) != committed_) fail(spec.label + ": commit " + std::to_string(committed_) + ", cause " + std::to_string(cause));
+    std::printf("note: %s: cause %d, %s\n", spec.label.c_str(), cause,
+                committed_ ? "committed" : "MODEL_OK clear, words checked with MODEL and trigger bits clear");
+    run_to(crossing() + 12);
+  }
+  if (exercised != static_cast<int>(cases.size()))
+    fail("abort_commit: " + std::to_string(exercised) + " of " + std::to_string(cases.size()) + " cases placed");
+
+  // a clean load after the last ABORT commits and its tables are used
+  LoadSpec recover = second_load("load after the ABORT cases");
+  load(recover);
+  commit_delay(recover.label);
+  run_to(std::max<int64_t>(crossing() + 40, static_cast<int64_t>(options_.crossings)));
+  finish();
+}
+
 void Bench::test_load_twice() {
   load(good_load());
   set_run(true);
@@ -1284,6 +1649,7 @@ int Bench::run() {
       {"decerr", &Bench::test_bad_load},       {"crc", &Bench::test_bad_load},
       {"header", &Bench::test_bad_load},       {"length", &Bench::test_bad_load},
       {"param", &Bench::test_bad_load},        {"bad_image", &Bench::test_bad_load},        {"abort", &Bench::test_abort},
+      {"abort_commit", &Bench::test_abort_commit}, {"regs_strobe", &Bench::test_regs_strobe},
       {"load_twice", &Bench::test_load_twice}, {"stride", &Bench::test_stride},
       {"reset_mid", &Bench::test_reset_mid},   {"rate", &Bench::test_rate},
   };
@@ -1310,6 +1676,7 @@ int Bench::run() {
     ++failures_;
   }
   stop_at_limit_ = false;
+  error_report();
   if (options_.check && checker_.checked() == 0) fail("no trigger word was compared");
   if (options_.check && (checker_.min_latency() != 90 || checker_.max_latency() != 90) && checker_.words())
     fail("latency " + std::to_string(checker_.min_latency()) + " to " + std::to_string(checker_.max_latency()) +

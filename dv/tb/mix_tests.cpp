@@ -24,7 +24,6 @@ constexpr int      kMixPlayBit     = 111;
 constexpr int      kMixStatusBit   = 108;
 constexpr int      kMixModelBit    = 113;
 constexpr int      kMixScoreBits   = 76;  // SCORE0 to SCORE3 and CLASS
-constexpr uint64_t kMixCountLag    = 2;   // error decision to its counter
 constexpr uint64_t kMixLoaderWait  = 15;  // playback reads ahead of a waiting loader read
 
 constexpr int beats() { return ETN_FEATURES / 8; }
@@ -46,33 +45,7 @@ void Bench::add_mix_tests(std::map<std::string, void (Bench::*)()>& tests) {
 // =============================================================================
 // Helpers
 // =============================================================================
-void Bench::mix_begin() {
-  axil_.on_read_accept([this](AxilRead& read, uint64_t cycle) {
-    expect_read(read, cycle);
-    mix_lag(read, cycle);
-  });
-  mix_poll_on_ = true;
-}
-
-// An input or orbit error reaches its counter up to two cycles after the
-// model counts it, so a counter read may return any total of that span.
-// Reads outside mix_tick have no totals of those cycles and stay exact.
-void Bench::mix_lag(AxilRead& read, uint64_t cycle) {
-  const RegInfo* info = find_reg(read.addr);
-  if (!info || info->kind != Kind::Counter || !read.mask) return;
-  auto early = std::find_if(mix_counters_.begin(), mix_counters_.end(),
-                            [&](const std::pair<uint64_t, etn::Counters>& entry) {
-                              return entry.first + kMixCountLag == cycle;
-                            });
-  if (early == mix_counters_.end()) return;
-  size_t index = static_cast<size_t>(info->index);
-  uint32_t low = std::min(counter_total(early->second, info->index) - counter_base_[index], kCounterMax);
-  uint32_t differ = low ^ read.expected;
-  if (!differ) return;
-  for (int shift = 1; shift < 32; shift <<= 1) differ |= differ >> shift;
-  read.mask &= ~differ;
-  ++mix_lag_reads_;
-}
+void Bench::mix_begin() { mix_poll_on_ = true; }
 
 // Reads of every register in turn, W1C of the interrupt bits that no load
 // check depends on, and new rate windows, at random gaps
@@ -95,8 +68,6 @@ void Bench::mix_poll() {
 
 void Bench::mix_tick() {
   mix_poll();
-  mix_counters_.push_back({cycle_, model_.counters()});
-  if (mix_counters_.size() > kMixCountLag + 1) mix_counters_.pop_front();
   tick();
   if (!mix_record_) return;
   if (const etn::Expected* released = checker_.released(cycle_ - 1)) mix_words_[released->seq] = released->word.bytes;
@@ -350,9 +321,9 @@ void Bench::test_all_at_once() {
               static_cast<unsigned long long>(misses_load), static_cast<unsigned long long>(misses_after),
               static_cast<long long>(last_miss), static_cast<unsigned long long>(play_between_max_));
   std::printf("note: all_at_once: %llu register reads and %llu writes issued in the background, %llu counter reads "
-              "compared within the two-cycle counting span\n",
+              "compared exactly\n",
               static_cast<unsigned long long>(mix_reg_reads_), static_cast<unsigned long long>(mix_reg_writes_),
-              static_cast<unsigned long long>(mix_lag_reads_));
+              static_cast<unsigned long long>(counter_reads_exact_));
 
   for (const etn::SpyFrameInfo& frame : spy_.history())
     if (!frame.scores) fail("all_at_once: spy frame " + std::to_string(frame.number) + " not in scores mode");
@@ -487,9 +458,9 @@ void Bench::test_long_random() {
   for (size_t i = 0; i < done.size(); ++i) counts += std::string(i ? ", " : "") + std::to_string(done[i]) + " " + names[i];
   std::printf("note: long_random: %lld crossings with %s\n", static_cast<long long>(earlier), counts.c_str());
   std::printf("note: long_random: %llu register reads and %llu writes issued in the background, %llu counter reads "
-              "compared within the two-cycle counting span\n",
+              "compared exactly\n",
               static_cast<unsigned long long>(mix_reg_reads_), static_cast<unsigned long long>(mix_reg_writes_),
-              static_cast<unsigned long long>(mix_lag_reads_));
+              static_cast<unsigned long long>(counter_reads_exact_));
   for (size_t i = 0; i < done.size(); ++i)
     if (done[i] == 0) fail(std::string("long_random: no ") + names[i] + ", the case was not exercised");
 }

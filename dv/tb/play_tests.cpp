@@ -16,6 +16,7 @@ constexpr uint32_t kPlayParkBase    = 0x68000000u;
 constexpr uint32_t kPlayResetBase   = 0x58000000u;
 constexpr uint32_t kPlayReadId      = 1;
 constexpr uint64_t kPlayLoaderWait  = 15;  // playback reads ahead of a waiting loader read
+constexpr int      kPlayLoaderReads = 2;   // loader reads outstanding while playback is enabled
 constexpr int      kPlayAllReads    = 16;
 constexpr uint32_t kPlaySplitStride = 0x537u;  // 0x530 taken, 9 of 300 lines cross 4 KB at F64
 constexpr uint64_t kPlayRaise       = 2;    // cycle 0 to PLAY_START, PLAY_DONE, PLAY_ERR and ERR_PLAY
@@ -129,7 +130,7 @@ void Bench::play_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory,
   PlayFlag* flags[3] = {&play_start_flag_, &play_done_flag_, &play_err_flag_};
   for (const AxilWrite& write : accepted_) {
     if (write.addr == ETN_IRQ_STATUS) {
-      uint32_t cleared = write.data & lane_mask(write.strb);
+      uint32_t cleared = write_effect(write, 0).cleared;
       for (size_t bit = 0; bit < 3; ++bit)
         if (cleared & kPlayIrqBits[bit]) flags[bit]->clear(cycle_);
     }
@@ -158,6 +159,20 @@ void Bench::play_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory,
     }
   }
   if (load_running_) play_held_max_ = std::max(play_held_max_, play_->outstanding());
+
+  // A loader request put on the pins after the enable waits until fewer than
+  // 2 loader reads are outstanding. The memory model retires a read at RLAST,
+  // a cycle before the port does, so its count is never above the port's.
+  if (out.enabled) play_enable_cycle_ = cycle_;
+  const auto& starts = mem_.loader_request_starts();
+  bool loader_ar = manager.arvalid && memory.arready && manager.arid == 0 && !starts.empty();
+  if (loader_ar && play_->enabled() && (ctrl & ETN_CTRL_PLAY_EN) && starts.back() > play_enable_cycle_) {
+    int loader_reads = mem_.outstanding_of(0);
+    play_loader_max_ = std::max(play_loader_max_, loader_reads);
+    if (loader_reads > kPlayLoaderReads)
+      fail("playback: loader read issued beside playback with " + std::to_string(loader_reads) +
+           " loader reads outstanding, limit " + std::to_string(kPlayLoaderReads));
+  }
 
   play_fix_reads();
 }
@@ -364,6 +379,7 @@ void Bench::add_play_tests(std::map<std::string, void (Bench::*)()>& tests) {
   tests["play_invalid"] = &Bench::test_play_invalid;
   tests["play_load"] = &Bench::test_play_load;
   tests["play_load_strided"] = &Bench::test_play_load;
+  tests["play_load_bound"] = &Bench::test_play_load;
   tests["play_load_enable"] = &Bench::test_play_load;
   tests["play_strided_split"] = &Bench::test_play_strided;
   tests["play_reset"] = &Bench::test_play_reset;
@@ -575,10 +591,12 @@ void Bench::test_play_invalid() {
 // A model load while playback runs. Playback reads go first, so contiguous
 // lines at 400 ns never miss, and the loader takes what playback leaves.
 // play_load_strided loads under strided lines at 375 ns, where the load must
-// still finish and its playmiss count is reported. play_load_enable enables
-// playback while the loader holds all 16 reads.
+// still finish and its playmiss count is reported. play_load_bound is the
+// same load at a read latency where no crossing may miss. play_load_enable
+// enables playback while the loader holds all 16 reads.
 void Bench::test_play_load() {
-  bool strided = options_.test == "play_load_strided";
+  bool bound = options_.test == "play_load_bound";
+  bool strided = options_.test == "play_load_strided" || bound;
   bool enable_in_load = options_.test == "play_load_enable";
   int64_t total = static_cast<int64_t>(options_.crossings);
   PlaySetup setup = strided ? play_strided_setup(kPlayAlignedBase, 0x607u, 60, 5)
@@ -613,9 +631,10 @@ void Bench::test_play_load() {
               static_cast<unsigned long long>(play_->stats().reads - reads),
               static_cast<unsigned long long>(mem_.loader_requests()),
               static_cast<unsigned long long>(play_shared_cycles_), static_cast<unsigned long long>(load_misses));
-  std::printf("note: %s: at most %llu playback reads between two loader reads and %d playback reads outstanding "
-              "during the load\n",
-              options_.test.c_str(), static_cast<unsigned long long>(play_between_max_), play_held_max_);
+  std::printf("note: %s: at most %llu playback reads between two loader reads, %d playback reads outstanding "
+              "during the load and %d loader reads outstanding at a loader AR beside playback\n",
+              options_.test.c_str(), static_cast<unsigned long long>(play_between_max_), play_held_max_,
+              play_loader_max_);
 
   play_require(committed_, "the load during playback did not commit");
   play_require(play_between_max_ <= kPlayLoaderWait,
@@ -654,6 +673,7 @@ void Bench::test_play_load() {
               static_cast<unsigned long long>(play_->stats().reads - issued));
   play_require(committed_, "the load with a playback disable did not commit");
   play_require(play_->stats().outstanding_at_disable > 0, "no playback read outstanding at the disable");
+  if (bound) play_require(stats.misses == 0, std::to_string(stats.misses) + " playmiss crossings in the run");
   run_to(crossing() + 50);
   finish();
 }

@@ -82,7 +82,7 @@ void Bench::spy_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory, 
     const RegInfo* info = find_reg(write.addr);
     if (!info) continue;
     if (info->offset == ETN_IRQ_STATUS) {
-      uint32_t cleared = write.data & lane_mask(write.strb);
+      uint32_t cleared = write_effect(write, 0).cleared;
       for (size_t bit = 0; bit < 3; ++bit)
         if (cleared & kSpyBits[bit]) spy_irq_clears_[bit].push_back(cycle_);
     } else if (info->offset == ETN_SPY_SKIPPED) {
