@@ -91,6 +91,7 @@ ETN_CORE_SIDE_engine   = 220
 ETN_CORE_SIDE_binning  = 340
 ETN_CORE_SIDE_event_in = 90
 ETN_CORE_SIDE_playback = 110
+ETN_CORE_SIDE_bin_lane = 120
 ETN_CORE_SIDE := $(ETN_CORE_SIDE_$(ETN_UNIT))
 ifneq ($(ETN_CORE_SIDE),)
 export CORE_UTILIZATION =

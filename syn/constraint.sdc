@@ -21,9 +21,12 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 # is clocked from the same balanced tree as the block, so it sees the edge
 # about as late as the block's own flops. The same figure is the ideal
 # latency of the core clock before clock tree synthesis, after which the
-# propagated tree replaces it.
+# propagated tree replaces it. With minimum port delays of 125 ps, hold holds
+# at the ports without buffers while the tree's insertion delay stays within
+# about 110 ps below and 170 ps above this figure, which the units laid out
+# alone meet (100 to 300 ps).
 set io_clock_name  io_clock
-set tree_latency   300
+set tree_latency   200
 create_clock -name $io_clock_name -period $clk_period
 set_clock_latency -source $tree_latency [get_clocks $io_clock_name]
 set_clock_latency $tree_latency [get_clocks $clk_name]
