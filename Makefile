@@ -88,15 +88,30 @@ sim:
 # The tool self-test and the unit testbenches run beside the top-level list,
 # each into its own log. The logs are printed in this order once all have
 # ended, and any failure fails the target.
+#
+# The list and the unit testbenches run from the coverage builds (assertions
+# on, cover modules bound), and their counts are kept in $(COV_BUILD) for make
+# coverage. The record of the runs is written only when the sources did not
+# change while they ran.
 test: cases
-	@mkdir -p $(BUILD)/logs
-	@$(PYTHON) tools/test_tools.py > $(BUILD)/logs/tools.log 2>&1 & tools=$$!; \
+	@mkdir -p $(BUILD)/logs $(BUILD)/unit
+	@rm -rf $(COV_BUILD)/runs $(COV_BUILD)/data; mkdir -p $(COV_BUILD)/data; \
+	rm -f $(BUILD)/unit/*.dat; \
+	sources=$$(bash dv/coverage/run_coverage.sh --digest); \
+	export COVERAGE=1 ETN_COVERAGE_DIR=$(COV_BUILD)/data; \
+	$(PYTHON) tools/test_tools.py > $(BUILD)/logs/tools.log 2>&1 & tools=$$!; \
 	bash dv/unit/run_units.sh $(BUILD)/unit $(SEED) > $(BUILD)/logs/unit.log 2>&1 & unit=$$!; \
 	JOBS=$(JOBS) bash dv/tests/run_tests.sh $(BUILD) $(SEED) > $(BUILD)/logs/tests.log 2>&1; tests=$$?; \
 	status=0; \
 	wait $$tools || status=1; \
-	wait $$unit || status=1; \
+	wait $$unit; units=$$?; \
+	test $$units -eq 0 || status=1; \
 	test $$tests -eq 0 || status=1; \
+	if [ "$$(bash dv/coverage/run_coverage.sh --digest)" = "$$sources" ]; then \
+	  printf '%s %s\n' seed $(SEED) sources $$sources tests $$tests unit $$units \
+	    unit_dir $(BUILD)/unit unit_log $(BUILD)/logs/unit.log tests_log $(BUILD)/logs/tests.log \
+	    > $(COV_BUILD)/runs; \
+	fi; \
 	for part in tools unit tests; do echo "== $$part"; cat $(BUILD)/logs/$$part.log; done; \
 	echo "== ort_check"; \
 	$(PYTHON) tools/ort_check.py $(BUILD)/cases/m160d6.json $(BUILD)/cases/bkg.evt $(BUILD)/scores.out || status=1; \
@@ -108,15 +123,12 @@ ort:
 # =============================================================================
 # Coverage
 # =============================================================================
-# The test list and the unit testbenches run again from instrumented builds in
-# their own folder, so the plain test target keeps its run time.
+# The counts of make test are read when its record matches the seed and the
+# sources. Otherwise the test list and the unit testbenches run again from
+# instrumented builds in $(COV_BUILD), with case files of their own.
 COV_BUILD ?= $(BUILD)/coverage
 
-# The cases are made again in the coverage folder, because make test writes
-# its own copy at the same time in CI.
 coverage:
-	@mkdir -p $(COV_BUILD)/cases
-	bash tools/gen_cases.sh $(COV_BUILD)/cases
 	JOBS=$(JOBS) bash dv/coverage/run_coverage.sh $(COV_BUILD) $(SEED) $(COV_BUILD)/cases
 
 # =============================================================================
@@ -153,8 +165,11 @@ synth:
 # out one unit, and make -j N pnr runs N units side by side.
 .PHONY: pnr gate
 
-PNR_UNITS   := event_in binning bin_bank engine score_reduce decision latency_seq \
+# Binning is laid out as one of its eight identical lanes, because the power
+# grid of the whole unit leaves one of its 64 macros unconnected (PDN-0233).
+PNR_UNITS   := event_in bin_lane bin_bank engine score_reduce decision latency_seq \
                model_loader spy playback axi_port regs
+PNR_OTHERS  := binning
 UNIT        ?=
 PNR_WORK    ?= $(abspath $(BUILD)/pnr)
 PNR_CORES   ?= $(JOBS)
@@ -172,7 +187,7 @@ pnr: $(addprefix pnr-,$(if $(UNIT),$(UNIT),$(PNR_UNITS)))
 # PNR_RESUME=1 keeps them, to finish a run that stopped.
 pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }
-	@test -n "$(filter $*,$(PNR_UNITS))" || { echo "unknown unit $*, units: $(PNR_UNITS)"; exit 1; }
+	@test -n "$(filter $*,$(PNR_UNITS) $(PNR_OTHERS))" || { echo "unknown unit $*, units: $(PNR_UNITS) $(PNR_OTHERS)"; exit 1; }
 	@mkdir -p $(PNR_WORK)/$*
 	$(if $(filter 1,$(PNR_RESUME)),,cd $(PNR_WORK)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile $(call pnr_args,$*) clean_all)
 	cd $(PNR_WORK)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile $(call pnr_args,$*) NUM_CORES=$(PNR_CORES)

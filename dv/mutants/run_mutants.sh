@@ -33,6 +33,18 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
 # -----------------------------------------------------------------------------
+# Compiler cache
+# -----------------------------------------------------------------------------
+# A fault copy differs from its baseline copy in one line, so most of its C++
+# is the same. Paths under OUT are hashed relative to the build folder, so
+# every copy hits the objects of its baseline.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_BASEDIR=$out CCACHE_NOHASHDIR=1
+else
+  echo "ccache not found, so every fault build compiles in full"
+fi
+
+# -----------------------------------------------------------------------------
 # Table
 # -----------------------------------------------------------------------------
 ids=()
@@ -197,7 +209,7 @@ run_test() {
 # Baseline tests at one top-level build share one unmutated copy, so that
 # build is made once. Each unit test has a copy of its own.
 baseline() {
-  local dir=$out/copy_$1 index job_start
+  local key=$1 dir=$out/copy_$1 index job_start
   shift
   rm -rf "$dir"
   cp -r "$out/tree" "$dir"
@@ -205,6 +217,7 @@ baseline() {
     job_start=$SECONDS
     rm -rf "$out/baseline_$index"
     run_test "$dir" "${tests[$index]}" "$out/baseline_$index"
+    touch "$out/warm_$key"
   done
 }
 
@@ -227,6 +240,12 @@ mutant() {
     fi
     return
   fi
+  # The fault build starts once its baseline is built, to reuse its objects
+  local key=${key_of[${test_of[$id]}]}
+  while [[ ! -e $out/warm_$key ]] && kill -0 "${baseline_pid[$key]}" 2> /dev/null; do
+    sleep 5
+  done
+
   local where
   where=$(python3 -c 'import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
@@ -258,7 +277,7 @@ launch() {
   running=$((running + 1))
 }
 
-declare -A group_of
+declare -A group_of key_of baseline_pid
 groups=()
 for index in "${!tests[@]}"; do
   read -r kind build _ <<< "${tests[$index]}"
@@ -266,11 +285,14 @@ for index in "${!tests[@]}"; do
   [[ $kind == list || $kind == sim ]] && key=$build
   [[ -n ${group_of[$key]:-} ]] || groups+=("$key")
   group_of[$key]+=" $index"
+  key_of[${tests[$index]}]=$key
 done
 
+rm -f "$out"/warm_*
 for key in "${groups[@]}"; do
   # shellcheck disable=SC2086
   launch baseline "$key" ${group_of[$key]}
+  baseline_pid[$key]=$!
 done
 for id in "${ids[@]}"; do
   launch mutant "$id"

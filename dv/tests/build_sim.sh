@@ -7,7 +7,8 @@
 # The binary is BUILD/sim_CONFIGURATION/etna_sim (BUILD defaults to build,
 # CONFIGURATION to F64_E16_D6_C4). The default configuration is also copied
 # to BUILD/etna_sim. The two arguments may come in either order. SIM_JOBS (4)
-# sets the Verilator and C++ jobs and SIM_OPT (-O2) the C++ optimisation.
+# sets the Verilator and C++ jobs and SIM_OPT (-O2) the C++ optimisation of
+# every file but the slow ones.
 # COVERAGE=1 adds line and cover-point counting and the cover modules.
 
 set -euo pipefail
@@ -48,13 +49,16 @@ if [[ ${COVERAGE:-0} == 1 ]]; then
   coverage=(--coverage-line --coverage-user)
 fi
 
+# The slow files hold the constructors, the reset of every variable and the
+# settle code, which run once, so they compile without optimisation. They are
+# half of the C++ of a build and compile in a third of the -O1 time.
 opt=${SIM_OPT:--O2}
 verilator --cc --exe --build -j "${SIM_JOBS:-4}" \
   --assert --x-initial unique --x-assign unique -O2 -Wno-fatal "${coverage[@]}" \
   --top-module etn_top \
   -GFEATURES="$features" -GENGINES="$engines" -GDEPTH="$depth" -GCLASSES="$classes" \
-  -CFLAGS "$opt -std=c++17 -Wall -DETN_FEATURES=$features -DETN_ENGINES=$engines -DETN_DEPTH=$depth -DETN_CLASSES=$classes -I$root/include -I$root/dv/model -I$root/dv/tb" \
-  -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$opt OPT_GLOBAL=$opt" \
+  -CFLAGS "-std=c++17 -Wall -DETN_FEATURES=$features -DETN_ENGINES=$engines -DETN_DEPTH=$depth -DETN_CLASSES=$classes -I$root/include -I$root/dv/model -I$root/dv/tb" \
+  -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
   --Mdir "$out" -o etna_sim \
   "${sources[@]}" \
   dv/tb/etna_sim.cpp dv/tb/spy_tests.cpp dv/tb/play_tests.cpp dv/tb/mix_tests.cpp dv/tb/cover_tests.cpp dv/tb/axi_mem.cpp dv/tb/axil_master.cpp dv/tb/stream_driver.cpp \

@@ -25,6 +25,13 @@ mkdir -p "$build/tests"
 export SIM_JOBS=${SIM_JOBS:-2}
 export SIM_OPT=${SIM_OPT:--O1}
 
+# The Verilator runtime files compile alike for every build, and a build made
+# again from unchanged sources compiles nothing.
+if command -v ccache > /dev/null; then
+  mkdir -p "$build/ccache"
+  export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$(cd "$build/ccache" && pwd)} CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1
+fi
+
 # -----------------------------------------------------------------------------
 # Test list
 # -----------------------------------------------------------------------------
@@ -145,9 +152,15 @@ for config in $(printf '%s\n' "${configs[@]}" | awk '!seen[$0]++'); do
 done
 
 # -----------------------------------------------------------------------------
-# Runs, in list order as their builds end
+# Runs, longest first as their builds end
 # -----------------------------------------------------------------------------
-pending=("${!names[@]}")
+mapfile -t pending < <(
+  for i in "${!names[@]}"; do
+    crossings=0
+    [[ ${arguments[$i]} =~ --crossings\ +([0-9]+) ]] && crossings=${BASH_REMATCH[1]}
+    echo "$crossings $i"
+  done | sort -s -k1,1nr | cut -d' ' -f2
+)
 while [[ ${#pending[@]} -gt 0 ]]; do
   waiting=()
   for i in "${pending[@]}"; do
