@@ -211,6 +211,17 @@ gate:
 	cd $(GATE_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile $(GATE_ARGS) NUM_CORES=$(JOBS) synth
 	bash dv/gate/run_gate.sh $(GATE_NETLIST) $(abspath $(BUILD)/gate) $(GATE_BUILD) $(SEED)
 
+# Reset from X on the netlist of every unit laid out. A unit with no netlist
+# of the stage under PNR_WORK fails. GATE_STAGE=synth takes the synthesized
+# netlists instead of the routed ones, and UNIT=name runs one unit.
+.PHONY: gate-units
+GATE_STAGE  ?= routed
+
+gate-units:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }
+	$(PYTHON) dv/gate/run_gate_units.py --pnr $(PNR_WORK) --stage $(GATE_STAGE) \
+	  --out $(abspath $(BUILD)/gate_units) $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+
 # =============================================================================
 # Mutants
 # =============================================================================
