@@ -21,6 +21,9 @@ FINISH_WORST = re.compile(r"^worst slack (max|min) (-?\d+(?:\.\d+)?)$")
 PORT_DECL = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([\w\\\[\]$.]+)\s*;")
 DELAY_LINE = re.compile(r"^set_(input|output)_delay\s+\S+\s+.*-(min|max)\b.*\[get_ports \{(.+?)\}\]")
 CLOCK_PORT = "clk"
+HOLD_BUFFERS = re.compile(r"Inserted (\d+) hold buffers")
+LATENCY = re.compile(r"^\s*(\d+(?:\.\d+)?)\s+(\d+(?:\.\d+)?)\s+latency$")
+SKEW = re.compile(r"^\s*(\d+(?:\.\d+)?)\s+skew$")
 
 
 class ReportError(Exception):
@@ -126,6 +129,32 @@ def port_delays(netlist_path, sdc_path):
     return len(ports)
 
 
+# Insertion delay and skew of the core clock, rising edges, after clock tree
+# synthesis
+def clock_tree(path):
+    lines = read(path)
+    for index, line in enumerate(lines):
+        if line.strip() == "Clock core_clock":
+            latency = skew = None
+            for following in lines[index + 1:index + 12]:
+                match = LATENCY.match(following)
+                if match and latency is None:
+                    latency = (float(match.group(1)), float(match.group(2)))
+                match = SKEW.match(following)
+                if match and skew is None:
+                    skew = float(match.group(1))
+            if latency is None or skew is None:
+                raise ReportError(f"{path.name}: cannot parse the latency of core_clock")
+            return latency, skew
+    raise ReportError(f"{path.name}: no latency report of core_clock")
+
+
+# Hold buffers inserted by the repair steps, none where no step inserted any
+def hold_buffers(log_folder):
+    return sum(int(match.group(1)) for path in sorted(log_folder.glob("*.log"))
+               for line in read(path) for match in [HOLD_BUFFERS.search(line)] if match)
+
+
 def stage_times(log_folder):
     stages = []
     for path in sorted(log_folder.glob("*.log")):
@@ -163,6 +192,8 @@ def main():
         counts, worst = finish_figures(reports / "6_finish.rpt")
         ports = port_delays(results / "6_final.v", results / "6_final.sdc")
         stages = stage_times(logs)
+        (latency_min, latency_max), skew = clock_tree(logs / args.sta_log)
+        buffers = hold_buffers(logs)
     except (ReportError, OSError) as error:
         print(f"pnr_report: FAIL: {error}")
         return 1
@@ -179,6 +210,10 @@ def main():
     print(f"  unrouted nets           {figures['unrouted_nets']:>10.0f}")
     print(f"  router DRC violations   {drc:>10d}")
     print(f"  ports with min and max  {ports:>10d}")
+    print(f"  hold buffers inserted   {buffers:>10d}")
+    print(f"  clock insertion min ps  {latency_min:>10.1f}")
+    print(f"  clock insertion max ps  {latency_max:>10.1f}")
+    print(f"  clock skew ps           {skew:>10.1f}")
     print()
     print("Corner  Check   WNS ps     TNS ps")
     for corner in CORNERS:
