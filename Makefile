@@ -120,6 +120,22 @@ test: cases
 ort:
 	$(PYTHON) tools/ort_check.py $(BUILD)/cases/m160d6.json $(BUILD)/cases/bkg.evt $(BUILD)/scores.out
 
+# Seed sweep of chosen lines of the test list, outside CI, for example
+# make sweep SEEDS=1-50 SWEEP_RUNS='^long_random$' SWEEP_BUILDS='own F16_E4_D4_C1'
+.PHONY: sweep
+SEEDS        ?= 1-50
+SWEEP_BUILD  ?= $(BUILD)/sweep
+SWEEP_BUILDS ?= own
+SWEEP_JOBS   ?= 3
+
+sweep: $(SWEEP_BUILD)/cases/cases.list
+	@test -n "$(value SWEEP_RUNS)" || { echo "SWEEP_RUNS not set, for example SWEEP_RUNS='^long_random$$'"; exit 2; }
+	JOBS=$(SWEEP_JOBS) bash dv/tests/sweep.sh $(SWEEP_BUILD) '$(SEEDS)' '$(value SWEEP_RUNS)' '$(SWEEP_BUILDS)'
+
+$(SWEEP_BUILD)/cases/cases.list:
+	@mkdir -p $(@D)
+	bash tools/gen_cases.sh $(@D)
+
 # =============================================================================
 # Coverage
 # =============================================================================

@@ -76,8 +76,9 @@ build_job() {
 run_job() {
   local i=$1 log=$build/tests/${names[$1]}.log start=$SECONDS status
   # shellcheck disable=SC2086
-  timeout "$limit" "$build/sim_${configs[$i]}/etna_sim" ${arguments[$i]} --check --seed "$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
+  # The list seed goes first, so a line that names its own seed keeps it
+  timeout "$limit" "$build/sim_${configs[$i]}/etna_sim" --check --seed "$seed" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" ${arguments[$i]} > "$log" 2>&1
   status=$?
   [[ $status -eq 124 ]] && echo "time-out after $limit s" >> "$log"
   echo "$status $((SECONDS - start))" > "$build/tests/${names[$i]}.part"
