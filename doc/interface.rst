@@ -732,7 +732,8 @@ given in the following table.
 =============================================== ===============================
 Case                                            Outcome
 =============================================== ===============================
-W1C of an IRQ bit and its event, same cycle     bit stays set
+W1C of an IRQ bit accepted in the cycle in      bit stays set
+which its event sets the bit
 clear of an RC counter and its increment        counter reads 1
 read of a counter and its increment             read returns the old value
 PRESCALE write and a candidate, same cycle      candidate uses old value and
@@ -911,8 +912,11 @@ in its window comes from playback.
 
 **Frames.** PLAY_START is raised when the first line of a frame is taken, and
 PLAY_DONE when its last line is taken, at which point PLAY_FRAME takes the
-frame number. Both are raised at most two cycles after the cycle 0 that takes
-the line.
+frame number at most two cycles after the cycle 0 that takes the line.
+PLAY_START, PLAY_DONE and the PLAY_ERR of a playmiss crossing are set in
+IRQ_STATUS at the end of cycle 1 of the crossing, so they read as set and
+drive ``irq`` from cycle 2. A W1C accepted in cycle 1 therefore leaves the bit
+set, and one accepted in cycle 0 clears it for cycle 1 only.
 
 **Disable.** A write that clears PLAY_EN, accepted in cycle w, stops new
 reads from cycle w + 1. A read request that the port has not put on the AXI4

@@ -52,7 +52,10 @@ full scale          all leaves +32767 and -32768 saturate without wrapping
 timebase            lock, phase-0 marker at an unexpected BX, off-phase
                     marker, missing marker, short orbit
 registers           reset values, strobes, unmapped offsets, W1C and counter
-                    clears against events, AW and W order, prescale 0, 1, N
+                    clears against events, AW and W order, prescale 0, 1, N,
+                    rate windows with the class 0 threshold of the model at
+                    -131072, so that every unmasked valid crossing is a
+                    class 0 candidate
 loads               400 ns latency with backpressure, LOAD while RUN is set,
                     SLVERR and DECERR in mid-image, CRC, header, length and
                     parameter errors, ABORT, LOAD twice, line and stride
@@ -201,10 +204,12 @@ play_load_bound_f16 play_load_bound at F16_E4_D4_C1 at its own limit of 105
 play_strided_split  strided frames at 375 ns with stride 0x537, some lines
                     split at 4 KB: playmiss and ERR_PLAY as the model gives
 play_irq            each playback interrupt enabled alone and then all three,
-                    irq compared in every cycle, read errors for PLAY_ERR
+                    irq compared in every cycle, read errors for PLAY_ERR,
+                    crossing events set in cycle 1 exactly (section 11.2)
 play_reset          reset with reads outstanding, access in the first cycle
 play_spy            spy frames while playback is the source (scores mode),
-                    and a full-mode frame played back as a round trip
+                    and a full-mode frame played back as a round trip, with
+                    three short events forced into the captured frame
 all_at_once         playback at 400 ns, spy, a second load, backpressure on
                     every channel and register traffic, 20,000 crossings, no
                     playmiss, load time printed
@@ -218,7 +223,10 @@ beats that lead their AW with the AWs in order, checks WLAST on beat
 AWLEN + 1, and stops the run when a request waits 2,000 cycles for the other
 channel. The irq runs compare the pin in every cycle with the enabled bits of
 IRQ_STATUS, and skip a cycle only while an event or clear of an enabled bit
-may still land.
+may still land. PLAY_START, PLAY_DONE and the PLAY_ERR of a playmiss crossing
+are mirrored at their exact set cycle, so only read errors leave PLAY_ERR
+unsettled, for up to 10 cycles or until the next clear when a clear falls
+inside that window.
 
 Every playback run also checks the loader bound of section 9.3. A loader AR
 whose request was put on the pins after the enable, while PLAY_EN is set,

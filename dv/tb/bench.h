@@ -641,13 +641,16 @@ class Bench {
 
   // playback state
   struct PlayFlag {
-    int value = 0;  // settled value, -1 where a clear met a raise in flight
+    int value = 0;  // in force after the last commit, -1 where a clear met a raise window
     uint64_t unsure_through = 0;
-    bool raised = false;
-    uint64_t last_raise = 0;
     uint64_t raise_until = 0;
+    bool set_due = false;
+    uint64_t set_cycle = 0;
+    bool clear_due = false;
+    void set_at(uint64_t cycle);
     void raise(uint64_t cycle, uint64_t within);
-    void clear(uint64_t cycle);
+    void clear() { clear_due = true; }
+    void commit(uint64_t cycle);
     void unknown() { value = -1; }
     bool known(uint64_t cycle) const { return value >= 0 && cycle > unsure_through; }
   };

@@ -1554,9 +1554,15 @@ void Bench::test_reset_mid() {
 }
 
 void Bench::test_rate() {
+  // A random model can leave class 0 silent. Its threshold is set to the
+  // lowest score, so every unmasked valid crossing is a class 0 candidate.
+  LoadSpec spec = good_load();
+  set_bits(spec.image.data(), 2 * 128, 18, 0x20000u);
+  refresh_crc(spec.image);
+
   write(ETN_PRESCALE(1), 2);
   write(ETN_PRESCALE(3), 3);
-  load(good_load());
+  load(spec);
   set_run(true);
   start_stream();
   int64_t total = static_cast<int64_t>(options_.crossings);

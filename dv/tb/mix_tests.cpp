@@ -25,6 +25,8 @@ constexpr int      kMixStatusBit   = 108;
 constexpr int      kMixModelBit    = 113;
 constexpr int      kMixScoreBits   = 76;  // SCORE0 to SCORE3 and CLASS
 constexpr uint64_t kMixLoaderWait  = 15;  // playback reads ahead of a waiting loader read
+constexpr int64_t  kMixShortAfter  = 5;   // crossings from SPY_EN to the first short event
+constexpr int64_t  kMixShortEvents = 3;
 
 constexpr int beats() { return ETN_FEATURES / 8; }
 constexpr uint32_t line_pitch() { return 16u * (ETN_FEATURES / 8 + 1); }
@@ -190,6 +192,12 @@ void Bench::test_play_spy() {
   mix_write(ETN_SPY_LINES, regs.lines);
   mix_write(ETN_SPY_STAT_BASE, regs.stat_base);
   mix_write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_SPY_EN);
+
+  // short events inside the frame, which opens within two crossings
+  int64_t short_from = crossing() + kMixShortAfter;
+  stream_.force(short_from, EventOp::Short);
+  mix_until([&] { return crossing() >= short_from + kMixShortEvents; }, kMixWaitLimit / kPhases, "short events");
+  stream_.release();
   mix_until([&] { return history.size() > played; }, kMixWaitLimit / kPhases, "captured frame");
   mix_spy_off();
   etn::SpyFrameInfo captured = history[played];

@@ -19,7 +19,8 @@ constexpr uint64_t kPlayLoaderWait  = 15;  // playback reads ahead of a waiting 
 constexpr int      kPlayLoaderReads = 2;   // loader reads outstanding while playback is enabled
 constexpr int      kPlayAllReads    = 16;
 constexpr uint32_t kPlaySplitStride = 0x537u;  // 0x530 taken, 9 of 300 lines cross 4 KB at F64
-constexpr uint64_t kPlayRaise       = 2;    // cycle 0 to PLAY_START, PLAY_DONE, PLAY_ERR and ERR_PLAY
+constexpr uint64_t kPlaySet         = 1;    // cycle 0 to the cycle that sets PLAY_START, PLAY_DONE and PLAY_ERR
+constexpr uint64_t kPlayRaise       = 2;    // cycle 0 to ERR_PLAY and PLAY_FRAME
 constexpr uint64_t kPlayErrorRaise  = 10;   // error beat to PLAY_ERR, not bounded by the interface
 constexpr uint64_t kPlaySettle      = 3;    // PLAY_SRC and PLAY_BUSY around a change
 constexpr int      kPlayPollGap     = 150;
@@ -33,26 +34,41 @@ constexpr uint32_t line_bytes() { return 16u * (ETN_FEATURES / 8); }
 // =============================================================================
 // Mirrored interrupt bits
 // =============================================================================
+// Crossing events set a bit at the end of one known cycle
+void Bench::PlayFlag::set_at(uint64_t cycle) {
+  set_due = true;
+  set_cycle = cycle;
+}
+
+// Read errors set a bit at some cycle of a window
 void Bench::PlayFlag::raise(uint64_t cycle, uint64_t within) {
   if (!(value == 1 && cycle > unsure_through)) {
     value = 1;
     unsure_through = std::max(unsure_through, cycle + within);
   }
-  raised = true;
-  last_raise = cycle;
   raise_until = std::max(raise_until, cycle + within);
 }
 
-// A raise in the clearing cycle keeps the bit set. A raise that may land on
-// either side of the clear leaves the bit unknown until the next clear.
-void Bench::PlayFlag::clear(uint64_t cycle) {
-  if (raised && last_raise == cycle) return;
-  if (raise_until >= cycle) {
-    value = -1;
-    return;
+// End of a cycle. A clear in the set cycle loses to the event, and a clear
+// before it leaves the bit low until the set. A clear inside a raise window
+// leaves the bit unknown until the next clear, because the raise may land on
+// either side of it.
+void Bench::PlayFlag::commit(uint64_t cycle) {
+  bool set = set_due && set_cycle == cycle;
+  if (set) set_due = false;
+  if (clear_due && !set) {
+    if (raise_until >= cycle) {
+      value = -1;
+    } else {
+      value = 0;
+      unsure_through = std::max(unsure_through, cycle);
+    }
   }
-  value = 0;
-  unsure_through = std::max(unsure_through, cycle);
+  clear_due = false;
+  if (set) {
+    value = 1;
+    unsure_through = std::min(unsure_through, cycle);
+  }
 }
 
 // =============================================================================
@@ -111,14 +127,14 @@ void Bench::play_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory,
                 play_->outstanding(), play_->buffered(cycle_));
 
   // events, then W1C and counter clears of the same cycle
-  if (out.frame_start) play_start_flag_.raise(cycle_, kPlayRaise);
+  if (out.frame_start) play_start_flag_.set_at(cycle_ + kPlaySet);
   if (out.frame_done) {
-    play_done_flag_.raise(cycle_, kPlayRaise);
+    play_done_flag_.set_at(cycle_ + kPlaySet);
     play_frame_ = static_cast<uint32_t>(out.frame);
     play_frame_unsure_ = cycle_ + kPlayRaise;
   }
   if (out.miss) {
-    play_err_flag_.raise(cycle_, kPlayRaise);
+    play_err_flag_.set_at(cycle_ + kPlaySet);
     play_missed_ = true;
     play_miss_cycle_ = cycle_;
   }
@@ -132,7 +148,7 @@ void Bench::play_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory,
     if (write.addr == ETN_IRQ_STATUS) {
       uint32_t cleared = write_effect(write, 0).cleared;
       for (size_t bit = 0; bit < 3; ++bit)
-        if (cleared & kPlayIrqBits[bit]) flags[bit]->clear(cycle_);
+        if (cleared & kPlayIrqBits[bit]) flags[bit]->clear();
     }
     if (write.addr == ETN_ERR_PLAY)
       play_count_unsure_ = play_missed_ && play_miss_cycle_ < cycle_ && play_miss_cycle_ + kPlayRaise >= cycle_;
@@ -174,7 +190,9 @@ void Bench::play_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory,
            " loader reads outstanding, limit " + std::to_string(kPlayLoaderReads));
   }
 
+  // reads of this cycle see the bits before its own sets and clears
   play_fix_reads();
+  for (PlayFlag* flag : flags) flag->commit(cycle_);
 }
 
 void Bench::play_reset_mirror() {
