@@ -202,3 +202,79 @@ top level found the cases below.
        the design before the fix), ``play_load_enable`` and ``play_load_strided`` (the
        load commits beside strided playback at 375 ns). The playmiss of the
        strided case is rule 3 of the interface specification, section 11.4.
+
+4. Review of the read share, commit timing and counters
+=======================================================
+
+A later review of the port's read share beside playback, the commit and
+ABORT timing of the loader, and the error counters found the cases below.
+
+.. list-table:: Later review findings
+   :header-rows: 1
+   :widths: 6 8 30 28 28
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix, or reason for none
+     - Covered by
+   * - DR-18
+     - high
+     - A model load beside contiguous playback at 400 ns at F16_E4_D4_C1:
+       the loader held up to 15 reads, and a subordinate that returns read
+       data in AR order put about 240 cycles of loader data ahead of a
+       playback read, more than the 84-cycle margin of that build, so 37
+       crossings were lost (``play_load_f16``). F32_E5_D5_C2 lost 23.
+     - While playback is enabled a loader read goes to the pins only while
+       fewer than 2 loader reads are outstanding, so at most 32 cycles of
+       loader data can precede a playback read. The interface
+       specification, section 9.3, gives the margin of every build and the
+       strided latency up to which a load keeps every crossing (99 cycles).
+     - Top-level runs ``play_load``, ``play_load_f16``, ``play_load_f32``,
+       ``play_load_f64_e4`` (contiguous at 400 ns) and ``play_load_bound``,
+       ``play_load_bound_f16`` (strided at 99 and 105 cycles), all with no
+       playmiss. The testbench counts loader reads beside playback in every
+       playback run. Port checker ``a_loader_bound`` and its proof in the
+       ``axi_port`` count task of ``make formal``.
+   * - DR-19
+     - medium
+     - The commit and the last cycle in which ABORT acts were specified from
+       the cycle the trailer beat reached the loader, one cycle after its
+       handshake at the AXI4 pins, so a testbench timed at the pins expected
+       MODEL_OK and ``irq`` one cycle early and an ABORT two cycles after
+       the trailer beat to be ignored (``abort_commit_f16``).
+     - The specification (sections 9.1, 9.2 and 10.4) gives every cycle from
+       the handshake of the trailer beat at the pins. The design was not
+       changed.
+     - Top-level run ``abort_commit_f16`` (ABORT accepted from three cycles
+       before to four cycles after the trailer beat, with good and failing
+       trailer beats) and the loader checker assertions ``a_abort_ends``,
+       ``a_abort_no_commit``, ``a_abort_cause`` and ``a_abort_ignored``.
+   * - DR-20
+     - medium
+     - The testbench compared error-counter reads in the two cycles after a
+       burst of register accesses as if the error of the previous cycle were
+       already counted, and removed an error decided in the cycle before a
+       clear. Either can show a counter one off from the model without a
+       fault in the block, and is the likely cause of the ERR_LATE reading of
+       4 where the model gave 5 in one ``long_random`` run.
+     - The specification (section 10.2) gives the cycle in which each error
+       is counted, and the testbench expects every counter and the INPUT_ERR
+       and ORBIT_ERR bits of IRQ_STATUS at exactly that cycle in every test.
+     - Every top-level run that reads a counter (8,726 counter reads and
+       12,078 IRQ_STATUS reads compared exactly at seed 11), ``regs`` and
+       ``regs_f16_e4_d4_c1`` with a read at every phase around a decision,
+       and ``make sweep``.
+   * - DR-21
+     - low
+     - The specification gave PLAY_START and PLAY_DONE as raised within two
+       cycles of the crossing's cycle 0 and no cycle for the PLAY_ERR of a
+       playmiss crossing, so a testbench could not tell whether a W1C
+       accepted at cycle 0 of such a crossing meets the event (``play_irq``
+       failed at 40 of 100 swept seeds with ``irq`` low for one cycle).
+     - The specification (sections 10.4 and 11.2) sets the three bits at the
+       end of cycle 1 of the crossing, and a W1C meets its event only when
+       it is accepted in that cycle. The design was not changed.
+     - ``play_irq`` at every swept seed, kept as runs of their own in the
+       test list, and the playback interrupt mirror of the testbench in
+       every playback run.
