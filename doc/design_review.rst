@@ -261,8 +261,8 @@ ABORT timing of the loader, and the error counters found the cases below.
      - The specification (section 10.2) gives the cycle in which each error
        is counted, and the testbench expects every counter and the INPUT_ERR
        and ORBIT_ERR bits of IRQ_STATUS at exactly that cycle in every test.
-     - Every top-level run that reads a counter (8,726 counter reads and
-       12,078 IRQ_STATUS reads compared exactly at seed 11), ``regs`` and
+     - Every top-level run that reads a counter (13,547 counter reads and
+       17,529 IRQ_STATUS reads compared exactly at seed 11), ``regs`` and
        ``regs_f16_e4_d4_c1`` with a read at every phase around a decision,
        and ``make sweep``.
    * - DR-21

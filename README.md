@@ -110,7 +110,7 @@ measured it.
 | Loader reads outstanding beside playback | at most 2 | at most 2 in every playback run | `make test SEED=11` |
 | Playback with a full-mode spy and a second load, backpressure on every channel | every word right, no lost crossing | 20,098 words, 0 playmiss, load in 23,553 cycles | `make test SEED=11` (all_at_once) |
 | Score error against onnxruntime | at most 80 LSB per class | 10.1 LSB worst class, 1.2 to 1.6 LSB mean | `make test SEED=11` (ort_check on 20,000 crossings) |
-| Error counters and INPUT_ERR and ORBIT_ERR at their counting cycle | every read exact | 8,726 counter reads and 12,078 IRQ_STATUS reads compared exactly in the default and F16_E4_D4_C1 runs | `make test SEED=11` |
+| Error counters and INPUT_ERR and ORBIT_ERR at their counting cycle | every read exact | 13,547 counter reads and 17,529 IRQ_STATUS reads compared exactly in the 152 runs | `make test SEED=11` |
 | Decision agreement | at least 99.5 % | 100 %, no disagreement | `make test SEED=11` |
 | Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,092 of 1,092 (100.0 %), branches 585 of 585 (100.0 %), no exclusion beyond constant functions; checkers apart 386 of 386 lines, 177 of 177 branches | `make coverage` |
 | Cover points of the test plan | every point hit | 43 of 43 hit | `make coverage` |
