@@ -121,8 +121,8 @@ measured it.
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | +478 ps before placement, no wire parasitics, 0 failing of 12,676 endpoints | `make synth` |
 | Gate-level run of F16_E4_D4_C1, synthesized netlist | every word right | 419 words, 0 failures | `make gate` |
 | Reset from X, F16_E4_D4_C1 netlist in Icarus | every control output known | 1,190 checks passed in 82 cycles | `make gate` |
-| Layout of the default build unit by unit | every unit routed, no DRC, no negative slack at WC and BC | 7 of 12 units pass (event input, binning lane, score reduction, decision, latency sequencer, model loader, AXI4 port), 5 not finished (see Layout) | `make pnr` |
-| Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | 6 units pass in 108 cycles each, the binning lane has no control output, 5 units have no routed netlist | `make gate-units` |
+| Layout of the default build unit by unit | every unit routed, no DRC, no negative slack at WC and BC | 9 of 12 units pass (event input, binning lane, score reduction, decision, latency sequencer, model loader, spy, playback, AXI4 port), 3 not finished (bin banks, engine, registers, see Layout) | `make pnr` |
+| Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | 8 units pass in 108 cycles each, the binning lane has no control output, 3 units have no routed netlist | `make gate-units` |
 
 The targets of that CI run, which ran side by side (coverage after test),
 took the wall and CPU times given in the following table. Layouts of
@@ -265,8 +265,8 @@ those of the core clock at its rising edge against the SDC's figure of
 | etn_axi_port | 1630 | 0 | 564 | +49.2 | +103.3 | +172.3 | +40.0 | 0 | 56 to 123, 67 | 24 | PASS |
 | etn_bin_bank | | | | +495.9 setup after global routing | no hold violation after global routing | | | | | | not finished |
 | etn_engine | | | | +296.7 setup after global routing | no hold violation after global routing | | | | | | not finished |
-| etn_spy | | | | +157.4 setup after global routing | no hold violation after global routing | | | | | | not finished |
-| etn_playback | | | | +30.3 setup after global routing | no hold violation after global routing | | | | | | not finished |
+| etn_spy | 5847 | 9 | 8550 | +197.0 | +101.5 | +353.7 | +20.2 | 157 | 80 to 174, 94 | 35 | PASS |
+| etn_playback | 3023 | 4 | 9950 | +50.2 | +54.4 | +129.7 | +15.5 | 150 | 130 to 289, 159 | 25 | PASS |
 | etn_regs | | | | +121.8 setup after global routing | no hold violation after global routing | | | | | | not finished |
 
 `make gate` runs the flow's synthesis of the reduced build F16_E4_D4_C1 in
@@ -297,16 +297,15 @@ target, and `GATE_STAGE=synth` takes the synthesized netlists instead.
 This version is not release 1.0: `make pnr` has not passed for every unit.
 Each line gives an open item and its reason.
 
-- Five units have no finished layout: the bin banks, the tree engine, the
-  spy, playback and the registers. Their first layouts were stopped by the
-  machine running out of memory in detailed routing (engine, playback, spy)
-  or stopped to make room for the CI run (registers), and the bin banks were
-  still in detailed routing, while up to ten layouts and the test targets
-  shared 24 GB. Their second layouts were not finished either. After global
-  routing, with estimated parasitics, none of them had a setup or hold
-  violation at either corner (worst setup slack +30 ps for playback, the
-  table above gives the rest). The 64:1 bin select inside the engine is therefore not yet timed
-  after layout.
+- Three units have no finished layout: the bin banks, the tree engine and
+  the registers. Detailed routing of the engine was stopped when the machine
+  ran out of memory, and that of the registers was stopped to make room for
+  the CI run. Their second layouts were still in detailed routing when this
+  version was closed, as was the only layout of the bin banks after about
+  100 minutes. Up to ten layouts and the test targets shared 24 GB. After
+  global routing, with estimated parasitics, none of the three had a setup or
+  hold violation (the table above gives the worst setup slack). The 64:1 bin
+  select inside the engine is therefore not yet timed after layout.
 - Binning is laid out as one lane, because the power grid of the whole unit
   left one of its 64 macros unconnected (PDN-0233) in two layouts. The
   feature pipeline of `etn_binning` around the lanes is not laid out, and
