@@ -172,4 +172,9 @@ module etn_bin_bank
   assign bank.leaf_slot   = stage_slot[DEPTH+1];
   assign bank.leaf_tag    = leaf_tag;
 
+  // Interface skeleton of the second model bank
+  assign bank.start_model_bank = 1'b0;
+  assign bank.level_model_bank = '0;
+  assign bank.leaf_model_bank  = 1'b0;
+
 endmodule : etn_bin_bank

@@ -10,7 +10,8 @@ interface etn_bin_if;
   logic [LANES*BIN_W-1:0] values;
   logic [      TAG_W-1:0] tag;
   logic [     BANK_W-1:0] bank;
+  logic                   model_bank;
 
-  modport src(output valid, output beat, output values, output tag, output bank);
-  modport dst(input valid, input beat, input values, input tag, input bank);
+  modport src(output valid, output beat, output values, output tag, output bank, output model_bank);
+  modport dst(input valid, input beat, input values, input tag, input bank, input model_bank);
 endinterface : etn_bin_if

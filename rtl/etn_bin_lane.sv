@@ -11,7 +11,7 @@ module etn_bin_lane
     input logic clk,
 
     // cut table rows
-    etn_load_if.dst load,
+    etn_load_if.cut load,
 
     // step j read issued this cycle for beat step_beat[j]
     input logic [CUT_STEPS-1:0]             step_read,

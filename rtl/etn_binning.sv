@@ -10,7 +10,7 @@ module etn_binning
     input logic           clk,
     input logic           rst_n,
           etn_feat_if.dst feat,
-          etn_load_if.dst load,
+          etn_load_if.cut load,
           etn_bin_if.src  bin_wr
 );
 
@@ -74,10 +74,14 @@ module etn_binning
     );
   end
 
-  assign bin_wr.valid  = stage_valid[CUT_STEPS-1];
-  assign bin_wr.beat   = stage_beat[CUT_STEPS-1];
-  assign bin_wr.values = values;
-  assign bin_wr.tag    = stage_tag[CUT_STEPS-1];
-  assign bin_wr.bank   = stage_bank[CUT_STEPS-1];
+  assign bin_wr.valid      = stage_valid[CUT_STEPS-1];
+  assign bin_wr.beat       = stage_beat[CUT_STEPS-1];
+  assign bin_wr.values     = values;
+  assign bin_wr.tag        = stage_tag[CUT_STEPS-1];
+  assign bin_wr.bank       = stage_bank[CUT_STEPS-1];
+
+  // Interface skeleton of the second model bank
+  assign bin_wr.model_bank = 1'b0;
+  assign load.cut_free     = 1'b0;
 
 endmodule : etn_binning

@@ -143,6 +143,8 @@ interface etn_csr_if;
   modport event_in(
       input run,
       input orbit_len,
+      input abort_req,
+      input load_busy,
       output locked,
       output bx,
       output orbit,

@@ -23,7 +23,9 @@ module etn_event_in
     etn_play_if.dst     play,
     etn_time_if.src     timebase,
     etn_feat_if.src     feat,
-    etn_meta_if.src     meta
+    etn_meta_if.src     meta,
+
+    etn_model_bank_if.timebase model_bank
 );
 
   localparam int BEATS = beats_of(FEATURES);
@@ -363,14 +365,16 @@ module etn_event_in
   // Labels of crossing n are taken at its phase 9 and held until phase 9 of
   // crossing n+1, which covers the meta cycle and every feature beat.
   always_ff @(posedge crossing_clk) begin
-    label_tag_q       <= xseq_q;
-    label_bank_q      <= bank_q;
-    label_q.orbit     <= orbit_q[15:0];
-    label_q.bx        <= bx_q;
-    label_q.status    <= window_status;
-    label_q.run       <= run_q;
-    label_q.orbit_err <= orbit_flag_q || orbit_event;
-    label_q.playback  <= play_q;
+    label_tag_q         <= xseq_q;
+    label_bank_q        <= bank_q;
+    label_q.orbit       <= orbit_q[15:0];
+    label_q.bx          <= bx_q;
+    label_q.status      <= window_status;
+    label_q.run         <= run_q;
+    label_q.orbit_err   <= orbit_flag_q || orbit_event;
+    label_q.playback    <= play_q;
+    label_q.model_bank  <= 1'b0;
+    label_q.model_valid <= 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -429,13 +433,24 @@ module etn_event_in
 
   always_ff @(posedge clk) feat_beat_q <= read_beat;
 
-  assign feat.valid = feat_valid_q;
-  assign feat.beat  = feat_beat_q;
-  assign feat.last  = feat_last_q;
-  assign feat.tag   = label_tag_q;
-  assign feat.bank  = label_bank_q;
+  assign feat.valid              = feat_valid_q;
+  assign feat.beat               = feat_beat_q;
+  assign feat.last               = feat_last_q;
+  assign feat.tag                = label_tag_q;
+  assign feat.bank               = label_bank_q;
 
   // An event that did not close valid is evaluated as all zero features
-  assign feat.data  = (label_q.status == EV_VALID) ? read_data : '0;
+  assign feat.data               = (label_q.status == EV_VALID) ? read_data : '0;
+
+  // Interface skeleton of the second model bank, replaced by the bank logic
+  assign feat.model_bank         = 1'b0;
+  assign feat.lead               = 1'b0;
+  assign model_bank.active       = 1'b0;
+  assign model_bank.activating   = 1'b0;
+  assign model_bank.swap_pending = 1'b0;
+  assign model_bank.swap_cause   = SC_NONE;
+  assign model_bank.swap_done    = 1'b0;
+  assign model_bank.swap_err     = 1'b0;
+  assign model_bank.reading      = '0;
 
 endmodule : etn_event_in

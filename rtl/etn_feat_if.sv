@@ -11,7 +11,27 @@ interface etn_feat_if;
   logic [WORD_W-1:0] data;
   logic [ TAG_W-1:0] tag;
   logic [BANK_W-1:0] bank;
+  logic              model_bank;
+  logic              lead;
 
-  modport src(output valid, output beat, output last, output data, output tag, output bank);
-  modport dst(input valid, input beat, input last, input data, input tag, input bank);
+  modport src(
+      output valid,
+      output beat,
+      output last,
+      output data,
+      output tag,
+      output bank,
+      output model_bank,
+      output lead
+  );
+  modport dst(
+      input valid,
+      input beat,
+      input last,
+      input data,
+      input tag,
+      input bank,
+      input model_bank,
+      input lead
+  );
 endinterface : etn_feat_if

@@ -11,7 +11,8 @@ interface etn_leaf_if #(
   logic [        SLOT_W-1:0] slot;
   logic [         TAG_W-1:0] tag;
   logic [ENGINES*LEAF_W-1:0] leaves;
+  logic                      model_bank;
 
-  modport src(output valid, output slot, output tag, output leaves);
-  modport dst(input valid, input slot, input tag, input leaves);
+  modport src(output valid, output slot, output tag, output leaves, output model_bank);
+  modport dst(input valid, input slot, input tag, input leaves, input model_bank);
 endinterface : etn_leaf_if

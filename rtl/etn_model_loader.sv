@@ -14,7 +14,9 @@ module etn_model_loader
     input logic             rst_n,
           etn_csr_if.loader csr,
           etn_axi_rd_if.mgr axi,
-          etn_load_if.src   load
+          etn_load_if.src   load,
+
+    etn_model_bank_if.loader model_bank
 );
 
   // ---------------------------------------------------------------------------
@@ -410,5 +412,12 @@ module etn_model_loader
   always_ff @(posedge data_clk) begin
     load.data <= axi.rdata;
   end
+
+  // Interface skeleton of the second model bank
+  assign load.bank              = 1'b0;
+  assign model_bank.valid       = '0;
+  assign model_bank.commit      = 1'b0;
+  assign model_bank.commit_bank = 1'b0;
+  assign model_bank.load_wait   = 1'b0;
 
 endmodule : etn_model_loader

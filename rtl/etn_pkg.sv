@@ -35,6 +35,9 @@ package etn_pkg;
   localparam int PRESCALE_W = 16;
   localparam int ERRCNT_W = 16;
   localparam int ENGINE_GROUP = 8;  // engines per image row
+  localparam int MODEL_BANKS = 2;
+  localparam int CUT_QUEUE_ROWS = 32;  // cut rows waiting for a free step RAM cycle
+  localparam int REGFILE_WORDS = 128;  // deepest 1R1W macro
 
   // ---------------------------------------------------------------------------
   // Defaults
@@ -93,6 +96,8 @@ package etn_pkg;
     logic            run;
     logic            orbit_err;
     logic            playback;
+    logic            model_bank;
+    logic            model_valid;
   } xing_meta_t;
 
   // ---------------------------------------------------------------------------
@@ -108,6 +113,7 @@ package etn_pkg;
   localparam int WF_RUN = 112;
   localparam int WF_MODEL = 113;
   localparam int WF_ORBITERR = 114;
+  localparam int WF_BANK = 115;
   localparam int WF_SEQ = 120;
 
   // ---------------------------------------------------------------------------
@@ -161,6 +167,11 @@ package etn_pkg;
     return groups_of(engines) * SLOTS * (1 << depth);
   endfunction
 
+  // Node levels whose two banks fit one register-file macro
+  function automatic bit node_in_regfile(input int level);
+    return (MODEL_BANKS * SLOTS << level) <= REGFILE_WORDS;
+  endfunction
+
   function automatic int image_words(input int features, input int engines, input int depth);
     return 3 + cut_words(features) + node_words(engines, depth) + leaf_words(engines, depth) + 1;
   endfunction
@@ -177,14 +188,32 @@ package etn_pkg;
     LC_HEADER = 4'd5,
     LC_LENGTH = 4'd6,
     LC_ABORT  = 4'd7,
-    LC_PARAM  = 4'd8
+    LC_PARAM  = 4'd8,
+    LC_SWAP   = 4'd9
   } load_cause_e;
 
   typedef enum logic [1:0] {
     LS_IDLE  = 2'd0,
     LS_READ  = 2'd1,
-    LS_DRAIN = 2'd2
+    LS_DRAIN = 2'd2,
+    LS_WAIT  = 2'd3
   } load_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Model bank swap
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    SC_NONE       = 4'd0,
+    SC_DONE       = 4'd1,
+    SC_NO_SHADOW  = 4'd2,
+    SC_LOAD_BUSY  = 4'd3,
+    SC_ACTIVATING = 4'd4,
+    SC_UNLOCKED   = 4'd5,
+    SC_WITH_LOAD  = 4'd6,
+    SC_PENDING    = 4'd7,
+    SC_TARGET     = 4'd8,
+    SC_ABORT      = 4'd9
+  } swap_cause_e;
 
   // ---------------------------------------------------------------------------
   // AXI4 manager
@@ -248,6 +277,7 @@ package etn_pkg;
   localparam logic [11:0] R_MODEL_LINE = 12'h028;
   localparam logic [11:0] R_MODEL_STRIDE = 12'h02C;
   localparam logic [11:0] R_MODEL_CRC = 12'h030;
+  localparam logic [11:0] R_SWAP_ORBIT = 12'h034;
   localparam logic [11:0] R_ORBIT_LEN = 12'h040;
   localparam logic [11:0] R_BX_STATUS = 12'h044;
   localparam logic [11:0] R_ORBIT_COUNT = 12'h048;
@@ -281,12 +311,13 @@ package etn_pkg;
   localparam logic [11:0] R_PLAY_FRAME = 12'h154;
 
   localparam logic [31:0] ID_VALUE = 32'h4554_4E41;  // "ETNA"
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   // CTRL bits
   localparam int CTRL_RUN = 0;
   localparam int CTRL_LOAD = 1;
   localparam int CTRL_ABORT = 2;
+  localparam int CTRL_SWAP = 3;
   localparam int CTRL_SPY_EN = 4;
   localparam int CTRL_SPY_SCORE = 5;
   localparam int CTRL_SPY_PARK = 6;
@@ -297,11 +328,16 @@ package etn_pkg;
   localparam int ST_MODEL_OK = 0;
   localparam int ST_LOAD_BUSY = 1;
   localparam int ST_LOAD_DRAIN = 2;
+  localparam int ST_LOAD_WAIT = 3;
   localparam int ST_CAUSE = 4;  // 4 bits
   localparam int ST_LOCKED = 8;
   localparam int ST_SPY_BUSY = 9;
   localparam int ST_PLAY_SRC = 10;
   localparam int ST_PLAY_BUSY = 11;
+  localparam int ST_ACTIVE = 12;
+  localparam int ST_VALID = 13;  // bank b at ST_VALID + b
+  localparam int ST_SWAP_PEND = 15;
+  localparam int ST_SWAP_CAUSE = 16;  // 4 bits
 
   // IRQ bits
   localparam int IRQ_LOAD_DONE = 0;
@@ -314,7 +350,9 @@ package etn_pkg;
   localparam int IRQ_PLAY_START = 7;
   localparam int IRQ_PLAY_DONE = 8;
   localparam int IRQ_PLAY_ERR = 9;
-  localparam int IRQ_W = 10;
+  localparam int IRQ_SWAP_DONE = 10;
+  localparam int IRQ_SWAP_ERR = 11;
+  localparam int IRQ_W = 12;
 
   // Reset values
   localparam logic [31:0] RST_MODEL_LINE = 32'd4096;

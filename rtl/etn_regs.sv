@@ -42,6 +42,7 @@ module etn_regs
 
     // fields, status and events
     etn_csr_if.regs csr,
+    etn_model_bank_if.regs model_bank,
 
     // interrupt
     output logic irq
@@ -634,5 +635,10 @@ module etn_regs
       default:                    ;
     endcase
   end
+
+  // Interface skeleton of the second model bank
+  assign model_bank.swap_req       = 1'b0;
+  assign model_bank.swap_with_load = 1'b0;
+  assign model_bank.swap_orbit     = '0;
 
 endmodule : etn_regs

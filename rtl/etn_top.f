@@ -8,6 +8,7 @@ rtl/etn_leaf_if.sv
 rtl/etn_score_if.sv
 rtl/etn_word_if.sv
 rtl/etn_load_if.sv
+rtl/etn_model_bank_if.sv
 rtl/etn_csr_if.sv
 rtl/etn_axi_rd_if.sv
 rtl/etn_axi_wr_if.sv

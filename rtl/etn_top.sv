@@ -102,6 +102,7 @@ module etn_top
   etn_word_if decided ();
   etn_word_if released ();
   etn_load_if load ();
+  etn_model_bank_if model_bank ();
   etn_csr_if csr ();
   etn_axi_rd_if loader_rd ();
   etn_axi_rd_if play_rd ();
@@ -125,7 +126,8 @@ module etn_top
       .timebase     (timebase.src),
       .play         (play_line.dst),
       .feat         (feat.src),
-      .meta         (xing_meta.src)
+      .meta         (xing_meta.src),
+      .model_bank   (model_bank.timebase)
   );
 
   // ---------------------------------------------------------------------------
@@ -137,7 +139,7 @@ module etn_top
       .clk(clk),
       .rst_n(rst_n),
       .feat(feat.dst),
-      .load(load.dst),
+      .load(load.cut),
       .bin_wr(bin_wr.src)
   );
 
@@ -174,6 +176,7 @@ module etn_top
   assign leaf.slot   = bank.leaf_slot;
   assign leaf.tag    = bank.leaf_tag;
   assign leaf.leaves = engine_leaves;
+  assign leaf.model_bank = bank.leaf_model_bank;
 
   // ---------------------------------------------------------------------------
   // Scores, decision and release
@@ -227,11 +230,12 @@ module etn_top
       .DEPTH   (DEPTH),
       .CLASSES (CLASSES)
   ) u_model_loader (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .csr  (csr.loader),
-      .axi  (loader_rd.mgr),
-      .load (load.src)
+      .csr(csr.loader),
+      .axi(loader_rd.mgr),
+      .load(load.src),
+      .model_bank(model_bank.loader)
   );
 
   // ---------------------------------------------------------------------------
@@ -333,6 +337,7 @@ module etn_top
       .s_axil_rvalid (s_axil_rvalid),
       .s_axil_rready (s_axil_rready),
       .csr           (csr.regs),
+      .model_bank    (model_bank.regs),
       .irq           (irq)
   );
 
