@@ -18,7 +18,9 @@ and releases a 128-bit trigger word exactly 9 crossings (90 cycles) after the
 event window opened. It accepts one event every crossing and has no dead time.
 
 A model image is read from host memory over an AXI4 manager port and checked
-with a CRC-32 before it is committed. Software controls the block through
+with a CRC-32 before it is committed. The block holds two model banks, so a
+new model can be loaded while the active one keeps triggering and is swapped
+in at an orbit boundary (section 12). Software controls the block through
 32-bit AXI4-Lite registers and one interrupt line.
 
 1.1 Parameters
@@ -101,7 +103,9 @@ low, and in the cycle in which it is sampled low:
 * ``trig_valid`` and ``irq`` are low.
 
 Reset returns every register to its reset value, clears MODEL_OK, every counter,
-every pending interrupt and the timebase lock, and abandons a load. RAM contents
+every pending interrupt and the timebase lock, and abandons a load. It makes
+bank 0 active, clears the valid bit of both model banks and drops a pending
+swap or activation (section 12). RAM contents
 are not reset and are not used until a load commits. The AXI4 counterparts must
 be reset with the block, as AXI requires, so no response to an earlier request
 can arrive after reset. In the first cycle with ``rst_n`` high every port may
@@ -258,11 +262,11 @@ A crossing is unmasked when all of these hold:
 
 * RUN was set in cycle 0 of the crossing,
 * its status is valid,
-* MODEL_OK was set in every cycle from cycle 0 to cycle T_SCORE of the
-  crossing.
+* the model bank that the crossing took (section 12.1) was valid in cycle 0
+  of the crossing.
 
-The last rule masks every event whose evaluation overlapped a load, and a load
-that starts and commits inside that span still masks it. A class c is a
+A load writes only a bank that no crossing in flight reads, so a load never
+masks a crossing of the active bank. A class c is a
 candidate when the crossing is unmasked and its class bit is set. The trigger
 bit c is then decided by the prescale PRESCALE[c] and a per-class counter that
 starts at 0:
@@ -305,14 +309,15 @@ Bits      Field  Meaning
 110:108   STATUS event status (section 4.1)
 111       PLAY   event came from playback
 112       RUN    RUN as sampled in cycle 0
-113       MODEL  MODEL_OK held from cycle 0 to T_SCORE
+113       MODEL  model bank of the crossing valid in cycle 0
 114       OERR   orbit marker error in this crossing
+115       BANK   model bank of the crossing
 127:120   SEQ    crossing sequence number, low 8 bits, 0 at the lock crossing
 ========= ====== ==========================================================
 
 Scores and class bits are reported for every crossing, masked or not. They
-are defined only where MODEL is set, because the tables may be in the middle
-of a load otherwise. The same word is the word beat of a spy line.
+are defined only where MODEL is set, because the tables of an invalid bank may
+be in the middle of a load otherwise. The same word is the word beat of a spy line.
 
 8. Model image
 ==============
@@ -393,21 +398,27 @@ Software writes MODEL_BASE, MODEL_LEN and, for a non-contiguous image,
 MODEL_LINE and MODEL_STRIDE, then writes CTRL with LOAD set. It polls
 STATUS.MODEL_OK, or waits for the LOAD_DONE interrupt, and then sets RUN.
 
-The loader latches the four registers when the load starts, so later writes
-apply to the next load. MODEL_OK is clear from the cycle after the LOAD write is
-accepted until the commit. The image is read as lines: line m starts at
+The loader latches the four registers in the cycle its LOAD write is accepted,
+so later writes apply to the next load. MODEL_OK is clear from the cycle after
+the LOAD write is accepted until the commit. The load writes the shadow model
+bank and may wait before its first read (section 12.2). Its reads begin in the
+cycle after its start cycle s, which is the acceptance cycle of the LOAD
+write when the load does not wait. The image is read as lines: line m starts at
 MODEL_BASE + m x MODEL_STRIDE and holds MODEL_LINE bytes, the last line
 holding what remains of MODEL_LEN. The reset values (4096 and 4096) make one
 contiguous image.
 
 The load parameters must be multiples of 16, with MODEL_LEN and MODEL_LINE
 nonzero and MODEL_STRIDE >= MODEL_LINE. Otherwise the load ends at once with
-cause PARAM and no read is issued.
+cause PARAM and no read is issued. For a LOAD accepted in cycle w, STATUS then
+reads BUSY and DRAIN set in cycles w + 1 and w + 2, and from cycle w + 3 BUSY
+and DRAIN clear and CAUSE PARAM, and the LOAD_ERR bit of IRQ_STATUS reads set.
 
 Each image word writes one row of the tables it addresses as it arrives. The
 header is checked against the build when word 0 arrives. The load commits when
 the trailer arrives, the CRC matches, and no error occurred. At the commit
-MODEL_OK is set, STATUS.CAUSE becomes OK and the LOAD_DONE interrupt is raised.
+MODEL_OK is set, the bank written becomes valid, STATUS.CAUSE becomes OK and the
+LOAD_DONE interrupt is raised.
 With the trailer beat accepted at the AXI4 pins in cycle t, the commit is made
 at the end of cycle t + 2. From cycle t + 3 on, STATUS reads MODEL_OK set,
 BUSY clear and CAUSE OK, and the LOAD_DONE bit of IRQ_STATUS reads set, so
@@ -433,6 +444,7 @@ LENGTH  6     LENGTH differs from MODEL_LEN or from the length the
               build needs
 ABORT   7     CTRL.ABORT written during the load
 PARAM   8     load parameters invalid (section 9.1)
+SWAP    9     LOAD written while a swap is pending (section 12.5)
 ======= ===== =====================================================
 
 After an error the loader issues no new read, writes no further row, accepts
@@ -441,8 +453,8 @@ clear, STATUS.CAUSE holds the cause and the LOAD_ERR interrupt is raised when
 the loader goes idle. STATUS.BUSY is set from the LOAD write until idle, and
 STATUS.DRAIN while reads are drained after an error.
 
-LOAD written while a load runs is ignored. A write with both LOAD and ABORT
-set acts as ABORT only. ABORT acts when its write is accepted in a cycle in
+LOAD written while a load runs is ignored, and a load that waits for its bank
+(section 12.2) runs. A write with both LOAD and ABORT set acts as ABORT only. ABORT acts when its write is accepted in a cycle in
 which STATUS reads BUSY set and DRAIN clear, and is ignored otherwise. While
 reads are drained the first cause is already recorded, so ABORT changes
 nothing then.
@@ -578,7 +590,7 @@ Register bits                       Lane with WSTRB high      Lane with WSTRB lo
 =================================== ========================= ========================
 RW field bits                       take the lane's WDATA     keep their value
 unused bits of an RW register       stay 0                    stay 0
-CTRL.LOAD and CTRL.ABORT (lane 0)   act when written 1        no command
+CTRL.LOAD, ABORT, SWAP (lane 0)     act when written 1        no command
 IRQ_STATUS bits (lanes 0 and 1)     cleared when written 1    not cleared
 RC counter (ERR_*, SPY_SKIPPED)     cleared                   cleared
 PRESCALEc prescale count            reset                     reset
@@ -602,7 +614,7 @@ The registers are listed in the following table. Offsets are in bytes.
 Offset Name           Access Reset        Content
 ====== ============== ====== ============ ======================================
 0x000  ID             RO     0x45544E41   "ETNA"
-0x004  VERSION        RO     0x00010000   major 1, minor 0
+0x004  VERSION        RO     0x00010001   major 1, minor 1
 0x008  BUILD          RO     build        7:0 FEATURES, 12:8 ENGINES,
                                           19:16 DEPTH, 26:24 CLASSES
 0x010  CTRL           RW     0            see 10.3
@@ -612,6 +624,7 @@ Offset Name           Access Reset        Content
 0x028  MODEL_LINE     RW     4096         bytes per line
 0x02C  MODEL_STRIDE   RW     4096         bytes between line starts
 0x030  MODEL_CRC      RO     0            CRC-32 computed by the last load
+0x034  SWAP_ORBIT     RW     0            orbit number of the next swap
 0x040  ORBIT_LEN      RW     3564         11:0 crossings per orbit
 0x044  BX_STATUS      RO     0            11:0 current BX, 31:16 orbit low
 0x048  ORBIT_COUNT    RO     0            orbit count
@@ -679,7 +692,8 @@ Bit   Name      Access Function
 ===== ========= ====== ==================================================
 0     RUN       RW     allow trigger bits
 1     LOAD      W      start a load, reads 0
-2     ABORT     W      end a running load, reads 0
+2     ABORT     W      end a running load or cancel a pending swap, reads 0
+3     SWAP      W      swap the model banks at orbit SWAP_ORBIT, reads 0
 4     SPY_EN    RW     spy capture enable
 5     SPY_SCORE RW     spy scores-only mode
 6     SPY_PARK  RW     spy park mode
@@ -689,18 +703,24 @@ Bit   Name      Access Function
 
 The STATUS bits are given in the following table.
 
-===== ========= ========================================================
-Bits  Name      Meaning
-===== ========= ========================================================
-0     MODEL_OK  a committed model is in the tables
-1     BUSY      a load runs
-2     DRAIN     a failed load drains its reads
-7:4   CAUSE     result of the last load (section 9.2)
-8     LOCKED    timebase locked
-9     SPY_BUSY  spy capture active
-10    PLAY_SRC  event input takes playback lines
-11    PLAY_BUSY playback reads active
-===== ========= ========================================================
+===== ========== =======================================================
+Bits  Name       Meaning
+===== ========== =======================================================
+0     MODEL_OK   the last load committed
+1     BUSY       a load runs
+2     DRAIN      a failed load drains its reads
+3     LOAD_WAIT  a load waits for its bank (section 12.2)
+7:4   CAUSE      result of the last load (section 9.2)
+8     LOCKED     timebase locked
+9     SPY_BUSY   spy capture active
+10    PLAY_SRC   event input takes playback lines
+11    PLAY_BUSY  playback reads active
+12    ACTIVE     active model bank
+13    VALID0     model bank 0 holds a committed model
+14    VALID1     model bank 1 holds a committed model
+15    SWAP_PEND  a swap is pending
+19:16 SWAP_CAUSE result of the last SWAP or pending swap (section 12.5)
+===== ========== =======================================================
 
 The interrupt bits of IRQ_STATUS and IRQ_ENABLE are given in the following
 table. A bit is set by its event and cleared by writing 1. When a write of 1
@@ -721,6 +741,8 @@ Bit  Name        Event
 7    PLAY_START  playback frame started
 8    PLAY_DONE   playback frame finished
 9    PLAY_ERR    playback line missed or read error
+10   SWAP_DONE   model banks swapped
+11   SWAP_ERR    SWAP refused, or pending swap cancelled
 ==== =========== ======================================================
 
 10.4 Meeting points
@@ -740,7 +762,7 @@ PRESCALE write and a candidate, same cycle      candidate uses old value and
                                                 count, then counter cleared
 MODEL_* write during a load                     applies to the next load
 LOAD during a load                              ignored
-ABORT with no load running                      ignored
+ABORT with no load running and no swap pending  ignored
 LOAD and ABORT in one write                     ABORT only
 ABORT and the commit, trailer beat accepted at  cause ABORT when the ABORT is
 the pins in cycle t                             accepted in cycle t + 2 or
@@ -969,3 +991,193 @@ Rule Condition for no lost crossing or frame      Outside the rule (run of ``mak
      with playback disabled at a longer latency.  (play_load_strided)
 ==== ============================================ ===============================================
 
+12. Model banks
+===============
+
+12.1 Banks and the bank of a crossing
+-------------------------------------
+
+The block holds two model banks, 0 and 1. Each holds a whole model: the cut
+tables, the node and leaf tables, and the decision constants (base scores,
+thresholds and slot class map). One bank is active and the other is the
+shadow. STATUS.ACTIVE names the active bank, and STATUS.VALID0 and VALID1 are
+set while the bank holds a committed model. After reset bank 0 is active and
+neither bank is valid.
+
+In its cycle 0 every crossing takes the active bank, after any activation or
+swap made in that cycle, together with that bank's valid bit. Every table and
+constant the crossing reads comes from that bank, whatever happens to the
+active bank while the crossing is in flight. The crossing reads its bank from
+its cycle 11 (the first cut read) to its cycle T_SCORE (the threshold
+compare). Its word carries the bank in BANK and the valid bit in MODEL
+(section 7), and the word beat of a spy line is that word.
+
+A crossing is unmasked only when its bank was valid in its cycle 0 (section
+5.4). The loader writes only the shadow bank, and never a bank that a crossing
+in flight still reads, so a load never changes or masks the words of the
+active bank.
+
+12.2 Loading the shadow bank
+----------------------------
+
+A load writes its target bank. The target is the shadow bank, or the active
+bank when a commit waits for its activation (section 12.3) in the cycle the
+LOAD is accepted, because that bank becomes the shadow at the activation. A
+LOAD accepted in cycle w that is neither ignored (section 9.2) nor refused
+(section 12.5) has these effects:
+
+* MODEL_OK and the valid bit of the target bank read clear from cycle w + 1,
+* STATUS.BUSY reads set from cycle w + 1 until the load ends,
+* the load starts in cycle s = max(w, d + 1), where d is cycle T_SCORE of the
+  last crossing that took the target bank, and s = w when no crossing has
+  taken it since reset. STATUS.LOAD_WAIT reads set in cycles w + 1 to s.
+
+The load's reads begin in cycle s + 1. A LOAD accepted one cycle after a swap
+at the default build waits 41 cycles (T_SCORE - 10). An ABORT accepted while
+the load waits ends it with cause ABORT. With the ABORT accepted in cycle a,
+STATUS reads BUSY and DRAIN set in cycles a + 1 and a + 2, and from cycle
+a + 3 BUSY clear and CAUSE ABORT, and LOAD_ERR reads set.
+
+The cut tables of both banks share one RAM per lane and search step, which
+the lanes read in BEATS of every ten cycles. Cut rows of the image therefore
+wait in a queue of 32 rows and are written into the RAMs in the cycles in
+which the lanes do not read them, two of every ten at FEATURES 64. The loader
+issues a read whose words include cut rows only when the queue has room for
+them, so every read beat is still accepted. This slows a load at large
+FEATURES and is not seen at the ports otherwise. At least 311 image words
+follow the last cut row at every build, and the queue drains in at most 160
+cycles, so it is empty when the trailer arrives and the commit timing of
+section 9.1 holds.
+
+At the commit (the end of cycle t + 2, section 9.1) the target bank becomes
+valid. When RUN is clear in cycle t + 2 or the active bank is not valid in
+cycle t + 2, the commit activates the target bank (section 12.3). Otherwise
+the target stays valid in the shadow until a swap. A load that ends with an
+error or an ABORT leaves the target invalid and MODEL_OK clear, and the active
+bank keeps triggering.
+
+12.3 Activation
+---------------
+
+An activation makes the loaded bank active at the first crossing boundary
+after its commit. This is the first cycle a at or after t + 3 that is cycle 0
+of a crossing, or in which the timebase is not locked, because before the
+lock every cycle counts as a boundary. The crossing whose cycle 0 is a takes
+the new bank, and STATUS.ACTIVE reads it from cycle a + 1. From the commit to
+the end of cycle a the commit waits for its activation. An activation raises
+no interrupt beyond LOAD_DONE.
+
+The sequence of section 9.1 (MODEL_BASE, MODEL_LEN, LOAD, poll MODEL_OK, set
+RUN) therefore loads and starts a model after reset, and reloads a model with
+RUN cleared. Every crossing whose cycle 0 follows the RUN write takes the new
+bank, because MODEL_OK reads set only from cycle t + 3.
+
+12.4 Swap
+---------
+
+While RUN is set and a valid bank is active, a committed load waits in the
+shadow. Software then writes SWAP_ORBIT and a CTRL write with SWAP set. A SWAP
+accepted in cycle w and not refused (section 12.5) makes the swap pending:
+STATUS.SWAP_PEND reads set and STATUS.SWAP_CAUSE reads NONE from cycle w + 1.
+The value of SWAP_ORBIT in cycle w is taken for the swap, so later writes of
+SWAP_ORBIT apply to the next SWAP.
+
+An orbit boundary is cycle 0 of a crossing in which the orbit count advances,
+by a wrap of BX or by a marker reload (section 3.2). Let O be the orbit count
+of that crossing. In a boundary cycle b with a swap pending at the start of
+the cycle and (O - SWAP_ORBIT) mod 2^32 < 2^31, the swap takes effect:
+
+* when the shadow bank is valid, the crossing of cycle b and every later
+  crossing take it. STATUS.ACTIVE reads the new bank, SWAP_PEND clear and
+  SWAP_CAUSE DONE from cycle b + 1, and SWAP_DONE reads set from cycle b + 2.
+  The former active bank becomes the shadow.
+* when the shadow bank is not valid, the swap is cancelled. SWAP_PEND reads
+  clear and SWAP_CAUSE TARGET from cycle b + 1, SWAP_ERR reads set from cycle
+  b + 2, and the active bank is unchanged.
+
+The second case cannot be reached through the registers, because a pending
+swap needs a valid shadow and only an accepted LOAD clears it, which is
+refused while a swap is pending. It is kept as a guard.
+
+An orbit number at or behind the orbit count therefore means the next
+boundary, and boards given one orbit number swap at the same orbit. SWAP_ORBIT
+must lie less than 2^31 orbits (about 53 hours) ahead of the orbit count when
+SWAP is written. A value written more than 2^31 orbits behind the count is
+taken as ahead of it, so the swap stays pending. STATUS.SWAP_PEND shows it, and
+ABORT cancels it.
+
+12.5 Refusals and cancellation
+------------------------------
+
+A SWAP accepted in cycle w is refused when one of the conditions in the
+following table holds at the start of cycle w. The first in the table gives
+the cause. A refused SWAP changes nothing else. SWAP_CAUSE reads the cause
+from cycle w + 1, and SWAP_ERR reads set from cycle w + 2.
+
+============ ==== =============================================================
+Cause        Code Condition
+============ ==== =============================================================
+WITH_LOAD    6    the same CTRL write sets LOAD
+UNLOCKED     5    the timebase is not locked
+PENDING      7    a swap is pending
+LOAD_BUSY    3    a load runs (STATUS.BUSY reads set), waiting loads included
+ACTIVATING   4    a commit waits for its activation (section 12.3)
+NO_SHADOW    2    the shadow bank is not valid
+============ ==== =============================================================
+
+The other values of SWAP_CAUSE are NONE (0, no swap since reset, or a swap
+pending), DONE (1), TARGET (8, cancelled at the boundary) and ABORT (9,
+cancelled by ABORT).
+
+A LOAD accepted in cycle w while a swap is pending is refused. MODEL_OK reads
+clear from cycle w + 1, and the pending swap and the valid bits are unchanged.
+The load ends as one with invalid parameters does (section 9.1): BUSY and
+DRAIN read set in cycles w + 1 and w + 2, and from cycle w + 3 BUSY clear and
+CAUSE SWAP, and LOAD_ERR reads set. No read is issued. Software that sees
+MODEL_OK clear after a refused LOAD therefore never starts a model that it did
+not load.
+
+An ABORT accepted in cycle w with a swap pending cancels the swap. SWAP_PEND
+reads clear and SWAP_CAUSE ABORT from cycle w + 1, and SWAP_ERR reads set from
+cycle w + 2. A write with both ABORT and SWAP set acts as ABORT only, and its
+SWAP is neither taken nor refused.
+
+12.6 Meeting points
+-------------------
+
+Where two of the events above meet, the outcome is given in the following
+table. A boundary is an orbit boundary (section 12.4) with a swap due.
+
+============================================= ==================================
+Case                                          Outcome
+============================================= ==================================
+SWAP accepted in the boundary cycle           the swap takes effect; the SWAP is
+                                              refused with cause PENDING, which
+                                              SWAP_CAUSE reads, and SWAP_DONE
+                                              and SWAP_ERR both read set
+ABORT accepted in the boundary cycle          the swap takes effect, and the
+                                              ABORT has no effect on it
+LOAD accepted in the boundary cycle           the swap takes effect, and the
+                                              LOAD is refused with cause SWAP
+commit in the boundary cycle                  cannot occur, because no swap is
+                                              pending while a load runs
+activation in a boundary cycle                the activation is made; no swap is
+                                              pending, because SWAP is refused
+                                              while a commit waits
+one CTRL write with LOAD and SWAP             SWAP refused (WITH_LOAD), LOAD
+                                              acts as if written alone
+one CTRL write with ABORT and SWAP            ABORT only
+SWAP accepted in the commit cycle t + 2       refused (LOAD_BUSY)
+SWAP accepted from t + 3 to the activation    refused (ACTIVATING)
+cycle a
+LOAD accepted from t + 3 to the activation    the load targets the bank active
+cycle a                                       until a, and waits (section 12.2)
+RUN written in the commit cycle t + 2         the commit uses RUN as it was
+                                              before the write
+reset in the boundary cycle                   no swap; bank 0 active, no bank
+                                              valid, nothing pending
+access in the first cycle after a reset       as after any reset: a SWAP is
+                                              refused (UNLOCKED), a LOAD starts
+                                              at once, STATUS reads its reset
+                                              value
+============================================= ==================================
