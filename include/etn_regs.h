@@ -16,6 +16,7 @@
 #define ETN_MODEL_LINE      0x028u
 #define ETN_MODEL_STRIDE    0x02Cu
 #define ETN_MODEL_CRC       0x030u
+#define ETN_SWAP_ORBIT      0x034u
 #define ETN_ORBIT_LEN       0x040u
 #define ETN_BX_STATUS       0x044u
 #define ETN_ORBIT_COUNT     0x048u
@@ -50,7 +51,7 @@
 
 /* Values */
 #define ETN_ID_VALUE        0x45544E41u
-#define ETN_VERSION_VALUE   0x00010000u
+#define ETN_VERSION_VALUE   0x00010001u
 
 /* BUILD fields */
 #define ETN_BUILD_FEATURES(v)  ((v) & 0xFFu)
@@ -62,6 +63,7 @@
 #define ETN_CTRL_RUN        (1u << 0)
 #define ETN_CTRL_LOAD       (1u << 1)
 #define ETN_CTRL_ABORT      (1u << 2)
+#define ETN_CTRL_SWAP       (1u << 3)
 #define ETN_CTRL_SPY_EN     (1u << 4)
 #define ETN_CTRL_SPY_SCORE  (1u << 5)
 #define ETN_CTRL_SPY_PARK   (1u << 6)
@@ -72,11 +74,16 @@
 #define ETN_STATUS_MODEL_OK   (1u << 0)
 #define ETN_STATUS_BUSY       (1u << 1)
 #define ETN_STATUS_DRAIN      (1u << 2)
+#define ETN_STATUS_LOAD_WAIT  (1u << 3)
 #define ETN_STATUS_CAUSE(v)   (((v) >> 4) & 0xFu)
 #define ETN_STATUS_LOCKED     (1u << 8)
 #define ETN_STATUS_SPY_BUSY   (1u << 9)
 #define ETN_STATUS_PLAY_SRC   (1u << 10)
 #define ETN_STATUS_PLAY_BUSY  (1u << 11)
+#define ETN_STATUS_ACTIVE     (1u << 12)
+#define ETN_STATUS_VALID(b)   (1u << (13 + (b)))
+#define ETN_STATUS_SWAP_PEND  (1u << 15)
+#define ETN_STATUS_SWAP_CAUSE(v) (((v) >> 16) & 0xFu)
 
 /* Load causes */
 #define ETN_CAUSE_NONE      0u
@@ -88,6 +95,18 @@
 #define ETN_CAUSE_LENGTH    6u
 #define ETN_CAUSE_ABORT     7u
 #define ETN_CAUSE_PARAM     8u
+#define ETN_CAUSE_SWAP      9u
+/* Swap causes */
+#define ETN_SWAP_NONE        0u
+#define ETN_SWAP_DONE        1u
+#define ETN_SWAP_NO_SHADOW   2u
+#define ETN_SWAP_LOAD_BUSY   3u
+#define ETN_SWAP_ACTIVATING  4u
+#define ETN_SWAP_UNLOCKED    5u
+#define ETN_SWAP_WITH_LOAD   6u
+#define ETN_SWAP_PENDING     7u
+#define ETN_SWAP_TARGET      8u
+#define ETN_SWAP_ABORT       9u
 
 /* Interrupt bits */
 #define ETN_IRQ_LOAD_DONE   (1u << 0)
@@ -100,6 +119,8 @@
 #define ETN_IRQ_PLAY_START  (1u << 7)
 #define ETN_IRQ_PLAY_DONE   (1u << 8)
 #define ETN_IRQ_PLAY_ERR    (1u << 9)
+#define ETN_IRQ_SWAP_DONE   (1u << 10)
+#define ETN_IRQ_SWAP_ERR    (1u << 11)
 
 /* Reset values */
 #define ETN_RST_MODEL_LINE    4096u
