@@ -81,9 +81,11 @@
 #define ETN_STATUS_PLAY_SRC   (1u << 10)
 #define ETN_STATUS_PLAY_BUSY  (1u << 11)
 #define ETN_STATUS_ACTIVE     (1u << 12)
+#define ETN_STATUS_VALID0     (1u << 13)
+#define ETN_STATUS_VALID1     (1u << 14)
 #define ETN_STATUS_VALID(b)   (1u << (13 + (b)))
 #define ETN_STATUS_SWAP_PEND  (1u << 15)
-#define ETN_STATUS_SWAP_CAUSE(v) (((v) >> 16) & 0xFu)
+#define ETN_STATUS_SWAP_CAUSE(v)  (((v) >> 16) & 0xFu)
 
 /* Load causes */
 #define ETN_CAUSE_NONE      0u
@@ -96,6 +98,7 @@
 #define ETN_CAUSE_ABORT     7u
 #define ETN_CAUSE_PARAM     8u
 #define ETN_CAUSE_SWAP      9u
+
 /* Swap causes */
 #define ETN_SWAP_NONE        0u
 #define ETN_SWAP_DONE        1u

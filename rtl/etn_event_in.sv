@@ -5,7 +5,9 @@
 module etn_event_in
   import etn_pkg::*;
 #(
-    parameter int FEATURES = DEF_FEATURES
+    parameter int FEATURES = DEF_FEATURES,
+    parameter int ENGINES  = DEF_ENGINES,
+    parameter int DEPTH    = DEF_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,6 +41,8 @@ module etn_event_in
   localparam logic [PHASE_W-1:0] ReadLast = PHASE_W'(T_FEAT - CrossingCycles + BEATS - 2);
   localparam logic [BEAT_W-1:0] FinalBeat = BEAT_W'(BEATS - 1);
   localparam logic [BANK_W-1:0] FinalBank = BANK_W'(2);
+  localparam int ScoreCycle = t_score(DEPTH, ENGINES);
+  localparam int ReadAgeW = $clog2(ScoreCycle + 1);
 
   // ===========================================================================
   // Timebase
@@ -164,6 +168,157 @@ module etn_event_in
   assign csr.locked      = locked_q;
   assign csr.bx          = first_phase ? bx_next : bx_q;
   assign csr.orbit       = first_phase ? orbit_next : orbit_q;
+
+  // ===========================================================================
+  // Model banks
+  // ===========================================================================
+  logic                      active_q;
+  logic                      activating_q;
+  logic                      activation_bank_q;
+  logic                      pending_q;
+  swap_cause_e               swap_cause_q;
+  logic                      swap_done_q;
+  logic                      swap_err_q;
+  logic        [ORBIT_W-1:0] swap_orbit_q;
+  logic                      swap_orbit_clk;
+  logic                      due_q;
+  logic                      xing_model_bank_q;
+  logic                      xing_model_valid_q;
+
+  logic                      shadow_valid;
+  logic                      activation_due;
+  logic                      activate;
+  logic                      swap_due;
+  logic                      swap_take;
+  logic                      swap_cancel;
+  logic                      abort_cancel;
+  swap_cause_e               refuse_cause;
+  logic                      swap_accept;
+  logic                      swap_refuse;
+  logic                      active_next;
+  logic        [ORBIT_W-1:0] orbit_lead;
+  logic                      due_next;
+
+  assign shadow_valid   = model_bank.valid[!active_q];
+
+  // Activation, decided at the commit and made at the next boundary. Before
+  // lock every cycle counts as a boundary.
+  assign activation_due = model_bank.commit && (!csr.run || !model_bank.valid[active_q]);
+  assign activate       = activating_q && (!locked_q || first_phase);
+
+  // Swap at an orbit boundary. A pending swap needs a valid shadow, so the
+  // cancellation is a guard only.
+  assign swap_due       = pending_q && due_q && first_phase && new_orbit;
+  assign swap_take      = swap_due && shadow_valid;
+  assign swap_cancel    = swap_due && !shadow_valid;
+  assign abort_cancel   = csr.abort_req && pending_q && !swap_due;
+
+  // Refusals in order of priority
+  always_comb begin
+    if (model_bank.swap_with_load) refuse_cause = SC_WITH_LOAD;
+    else if (!locked_q) refuse_cause = SC_UNLOCKED;
+    else if (pending_q) refuse_cause = SC_PENDING;
+    else if (csr.load_busy) refuse_cause = SC_LOAD_BUSY;
+    else if (activating_q) refuse_cause = SC_ACTIVATING;
+    else if (!shadow_valid) refuse_cause = SC_NO_SHADOW;
+    else refuse_cause = SC_NONE;
+  end
+
+  assign swap_accept = model_bank.swap_req && (refuse_cause == SC_NONE);
+  assign swap_refuse = model_bank.swap_req && (refuse_cause != SC_NONE);
+
+  assign active_next = activate ? activation_bank_q : active_q ^ swap_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q          <= 1'b0;
+      activating_q      <= 1'b0;
+      activation_bank_q <= 1'b0;
+      pending_q         <= 1'b0;
+      swap_cause_q      <= SC_NONE;
+      swap_done_q       <= 1'b0;
+      swap_err_q        <= 1'b0;
+    end else begin
+      active_q <= active_next;
+
+      if (activate) begin
+        activating_q <= 1'b0;
+      end else if (activation_due) begin
+        activating_q      <= 1'b1;
+        activation_bank_q <= model_bank.commit_bank;
+      end
+
+      if (swap_due || abort_cancel) pending_q <= 1'b0;
+      else if (swap_accept) pending_q <= 1'b1;
+
+      // A SWAP refused at the boundary leaves its own cause
+      if (model_bank.swap_req) swap_cause_q <= refuse_cause;
+      else if (swap_due) swap_cause_q <= swap_take ? SC_DONE : SC_TARGET;
+      else if (abort_cancel) swap_cause_q <= SC_ABORT;
+
+      swap_done_q <= swap_take;
+      swap_err_q  <= swap_refuse || swap_cancel || abort_cancel;
+    end
+  end
+
+  // The copy follows SWAP_ORBIT while no swap is pending. A SWAP write is
+  // accepted at least two cycles after a SWAP_ORBIT write, so the copy
+  // already holds the taken value in the acceptance cycle and the compare
+  // below needs no bypass. The copy is data and needs no reset, because no
+  // SWAP is taken in the first cycle after reset.
+  etn_clock_gate u_swap_orbit_gate (
+      .clk (clk),
+      .en  (!pending_q),
+      .gclk(swap_orbit_clk)
+  );
+
+  always_ff @(posedge swap_orbit_clk) swap_orbit_q <= model_bank.swap_orbit;
+
+  // Serial number compare for the next boundary, where the orbit count is
+  // orbit_q + 1. (orbit_q + 1 - SWAP_ORBIT) mod 2^32 < 2^31 holds exactly
+  // when orbit_q - SWAP_ORBIT is -1 or from 0 to 2^31 - 2.
+  assign orbit_lead = orbit_q - swap_orbit_q;
+  assign due_next   = orbit_lead[ORBIT_W-1] ? &orbit_lead : !(&orbit_lead[ORBIT_W-2:0]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) due_q <= 1'b0;
+    else due_q <= due_next;
+  end
+
+  // Crossings in flight on each bank, from cycle 0 to cycle T_SCORE
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_reading
+    logic                take;
+    logic [ReadAgeW-1:0] age;
+
+    assign take = crossing_start && (active_next == 1'(b));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) age <= '0;
+      else if (take) age <= ReadAgeW'(1);
+      else if (age == ReadAgeW'(ScoreCycle)) age <= '0;
+      else if (age != '0) age <= age + 1'b1;
+    end
+
+    assign model_bank.reading[b] = take || (age != '0);
+  end
+
+  assign model_bank.active       = active_q;
+  assign model_bank.activating   = activating_q;
+  assign model_bank.swap_pending = pending_q;
+  assign model_bank.swap_cause   = swap_cause_q;
+  assign model_bank.swap_done    = swap_done_q;
+  assign model_bank.swap_err     = swap_err_q;
+
+  // Each crossing takes the bank after any swap or activation of its cycle 0
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xing_model_bank_q  <= 1'b0;
+      xing_model_valid_q <= 1'b0;
+    end else if (crossing_start) begin
+      xing_model_bank_q  <= active_next;
+      xing_model_valid_q <= model_bank.valid[active_next];
+    end
+  end
 
   // ===========================================================================
   // Framer
@@ -373,8 +528,8 @@ module etn_event_in
     label_q.run         <= run_q;
     label_q.orbit_err   <= orbit_flag_q || orbit_event;
     label_q.playback    <= play_q;
-    label_q.model_bank  <= 1'b0;
-    label_q.model_valid <= 1'b0;
+    label_q.model_bank  <= xing_model_bank_q;
+    label_q.model_valid <= xing_model_valid_q;
   end
 
   always_ff @(posedge clk) begin
@@ -433,24 +588,17 @@ module etn_event_in
 
   always_ff @(posedge clk) feat_beat_q <= read_beat;
 
-  assign feat.valid              = feat_valid_q;
-  assign feat.beat               = feat_beat_q;
-  assign feat.last               = feat_last_q;
-  assign feat.tag                = label_tag_q;
-  assign feat.bank               = label_bank_q;
+  assign feat.valid      = feat_valid_q;
+  assign feat.beat       = feat_beat_q;
+  assign feat.last       = feat_last_q;
+  assign feat.tag        = label_tag_q;
+  assign feat.bank       = label_bank_q;
 
   // An event that did not close valid is evaluated as all zero features
-  assign feat.data               = (label_q.status == EV_VALID) ? read_data : '0;
+  assign feat.data       = (label_q.status == EV_VALID) ? read_data : '0;
 
-  // Interface skeleton of the second model bank, replaced by the bank logic
-  assign feat.model_bank         = 1'b0;
-  assign feat.lead               = 1'b0;
-  assign model_bank.active       = 1'b0;
-  assign model_bank.activating   = 1'b0;
-  assign model_bank.swap_pending = 1'b0;
-  assign model_bank.swap_cause   = SC_NONE;
-  assign model_bank.swap_done    = 1'b0;
-  assign model_bank.swap_err     = 1'b0;
-  assign model_bank.reading      = '0;
+  // Bank of the crossing whose beats are fed, and the lead cycle before beat 0
+  assign feat.model_bank = label_q.model_bank;
+  assign feat.lead       = read_en && (phase_q == ReadFirst);
 
 endmodule : etn_event_in

@@ -77,6 +77,7 @@ module etn_regs
     RW_MODEL_LEN,
     RW_MODEL_LINE,
     RW_MODEL_STRIDE,
+    RW_SWAP_ORBIT,
     RW_ORBIT_LEN,
     RW_PRESCALE0,
     RW_PRESCALE1,
@@ -116,6 +117,7 @@ module etn_regs
       '{R_MODEL_LEN, low_bits(32), 32'd0},
       '{R_MODEL_LINE, low_bits(32), RST_MODEL_LINE},
       '{R_MODEL_STRIDE, low_bits(32), RST_MODEL_STRIDE},
+      '{R_SWAP_ORBIT, low_bits(ORBIT_W), 32'd0},
       '{R_ORBIT_LEN, low_bits(BX_W), 32'(DEF_ORBIT_LEN)},
       '{R_PRESCALE0, low_bits(PRESCALE_W), 32'(RST_PRESCALE)},
       '{R_PRESCALE0 + CSR_ADDR_W'(4), low_bits(PRESCALE_W), 32'(RST_PRESCALE)},
@@ -175,7 +177,7 @@ module etn_regs
     logic [MapWords-1:0] map;
     map = block(R_ID, R_BUILD);
     map |= block(R_CTRL, R_STATUS);
-    map |= block(R_MODEL_BASE, R_MODEL_CRC);
+    map |= block(R_MODEL_BASE, R_SWAP_ORBIT);
     map |= block(R_ORBIT_LEN, R_ORBIT_COUNT);
     map |= block(R_PRESCALE0, R_PRESCALE0 + CSR_ADDR_W'(4 * (MAX_CLASSES - 1)));
     map |= block(R_RATE_WINDOW, R_RATE_SEQ);
@@ -208,6 +210,8 @@ module etn_regs
   logic [                      31:0] bx_status_word;
 
   logic                              wr_ctrl;
+  logic                              swap_cmd;
+  logic                              swap_with_load;
   logic                              wr_rate_window;
   logic                              wr_irq_status;
   logic [           MAX_CLASSES-1:0] wr_prescale;
@@ -219,6 +223,7 @@ module etn_regs
   logic [                      31:0] model_len;
   logic [                      31:0] model_line;
   logic [                      31:0] model_stride;
+  logic [               ORBIT_W-1:0] swap_orbit;
   logic [                  BX_W-1:0] orbit_len;
   logic [MAX_CLASSES*PRESCALE_W-1:0] prescale;
 
@@ -325,6 +330,7 @@ module etn_regs
   assign model_len    = rw_word[RW_MODEL_LEN];
   assign model_line   = rw_word[RW_MODEL_LINE];
   assign model_stride = rw_word[RW_MODEL_STRIDE];
+  assign swap_orbit   = ORBIT_W'(rw_word[RW_SWAP_ORBIT]);
   assign orbit_len    = BX_W'(rw_word[RW_ORBIT_LEN]);
   assign rate_window  = rw_word[RW_RATE_WINDOW];
   assign irq_enable   = IRQ_W'(rw_word[RW_IRQ_ENABLE]);
@@ -343,9 +349,12 @@ module etn_regs
   assign csr.model_line   = model_line;
   assign csr.model_stride = model_stride;
 
-  // LOAD and ABORT are taken from byte 0 only, and ABORT wins
+  // LOAD, ABORT and SWAP are taken from byte 0 only, and ABORT wins
   assign csr.load_req     = wr_ctrl && wr_strb[0] && wr_data[CTRL_LOAD] && !wr_data[CTRL_ABORT];
   assign csr.abort_req    = wr_ctrl && wr_strb[0] && wr_data[CTRL_ABORT];
+
+  assign swap_cmd         = wr_ctrl && wr_strb[0] && wr_data[CTRL_SWAP] && !wr_data[CTRL_ABORT];
+  assign swap_with_load   = swap_cmd && wr_data[CTRL_LOAD];
 
   // ---------------------------------------------------------------------------
   // Read-write registers
@@ -537,6 +546,13 @@ module etn_regs
   end
 
   // ---------------------------------------------------------------------------
+  // Model bank commands
+  // ---------------------------------------------------------------------------
+  assign model_bank.swap_req = swap_cmd;
+  assign model_bank.swap_with_load = swap_with_load;
+  assign model_bank.swap_orbit = swap_orbit;
+
+  // ---------------------------------------------------------------------------
   // Interrupts
   // ---------------------------------------------------------------------------
   assign irq_event[IRQ_LOAD_DONE] = csr.load_done;
@@ -550,6 +566,8 @@ module etn_regs
   assign irq_event[IRQ_PLAY_START] = csr.play_start;
   assign irq_event[IRQ_PLAY_DONE] = csr.play_done;
   assign irq_event[IRQ_PLAY_ERR] = csr.play_err;
+  assign irq_event[IRQ_SWAP_DONE] = model_bank.swap_done;
+  assign irq_event[IRQ_SWAP_ERR] = model_bank.swap_err;
 
   assign irq_clear = wr_irq_status ? IRQ_W'(written('0)) : '0;
 
@@ -565,15 +583,20 @@ module etn_regs
   // Read multiplexer
   // ---------------------------------------------------------------------------
   always_comb begin
-    status_word                = '0;
-    status_word[ST_MODEL_OK]   = csr.model_ok;
-    status_word[ST_LOAD_BUSY]  = csr.load_busy;
-    status_word[ST_LOAD_DRAIN] = csr.load_drain;
-    status_word[ST_CAUSE+:4]   = csr.load_cause;
-    status_word[ST_LOCKED]     = csr.locked;
-    status_word[ST_SPY_BUSY]   = csr.spy_busy;
-    status_word[ST_PLAY_SRC]   = csr.play_src;
-    status_word[ST_PLAY_BUSY]  = csr.play_busy;
+    status_word                        = '0;
+    status_word[ST_MODEL_OK]           = csr.model_ok;
+    status_word[ST_LOAD_BUSY]          = csr.load_busy;
+    status_word[ST_LOAD_DRAIN]         = csr.load_drain;
+    status_word[ST_LOAD_WAIT]          = model_bank.load_wait;
+    status_word[ST_CAUSE+:4]           = csr.load_cause;
+    status_word[ST_LOCKED]             = csr.locked;
+    status_word[ST_SPY_BUSY]           = csr.spy_busy;
+    status_word[ST_PLAY_SRC]           = csr.play_src;
+    status_word[ST_PLAY_BUSY]          = csr.play_busy;
+    status_word[ST_ACTIVE]             = model_bank.active;
+    status_word[ST_VALID+:MODEL_BANKS] = model_bank.valid;
+    status_word[ST_SWAP_PEND]          = model_bank.swap_pending;
+    status_word[ST_SWAP_CAUSE+:4]      = model_bank.swap_cause;
   end
 
   always_comb begin
@@ -595,6 +618,7 @@ module etn_regs
       index_of(R_MODEL_LINE):     rd_data = model_line;
       index_of(R_MODEL_STRIDE):   rd_data = model_stride;
       index_of(R_MODEL_CRC):      rd_data = csr.model_crc;
+      index_of(R_SWAP_ORBIT):     rd_data = swap_orbit;
       index_of(R_ORBIT_LEN):      rd_data[BX_W-1:0] = orbit_len;
       index_of(R_BX_STATUS):      rd_data = bx_status_word;
       index_of(R_ORBIT_COUNT):    rd_data = csr.orbit;
@@ -635,10 +659,5 @@ module etn_regs
       default:                    ;
     endcase
   end
-
-  // Interface skeleton of the second model bank
-  assign model_bank.swap_req       = 1'b0;
-  assign model_bank.swap_with_load = 1'b0;
-  assign model_bank.swap_orbit     = '0;
 
 endmodule : etn_regs

@@ -113,7 +113,9 @@ module etn_top
   // Event input and timebase
   // ---------------------------------------------------------------------------
   etn_event_in #(
-      .FEATURES(FEATURES)
+      .FEATURES(FEATURES),
+      .ENGINES (ENGINES),
+      .DEPTH   (DEPTH)
   ) u_event_in (
       .clk          (clk),
       .rst_n        (rst_n),
