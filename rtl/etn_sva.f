@@ -7,6 +7,7 @@ rtl/sva/etn_engine_sva.sv
 rtl/sva/etn_event_in_sva.sv
 rtl/sva/etn_fifo_sva.sv
 rtl/sva/etn_latency_seq_sva.sv
+rtl/sva/etn_model_bank_sva.sv
 rtl/sva/etn_model_loader_sva.sv
 rtl/sva/etn_playback_sva.sv
 rtl/sva/etn_regs_sva.sv

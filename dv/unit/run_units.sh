@@ -39,6 +39,12 @@ for config in "16 4" "32 5" "64 6" "64 8"; do
   start "engine_f$1_d$2" bash dv/unit/engine/run.sh "$1" "$2" "${seed}"
 done
 
+# Bank control
+for config in "16 4 4" "64 16 6"; do
+  set -- ${config}
+  start "bank_control_f$1_e$2_d$3" bash dv/unit/bank_control/run.sh "$1" "$2" "$3"
+done
+
 # Reference model self-tests
 model_test() {
   local name=$1

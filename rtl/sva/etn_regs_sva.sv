@@ -32,6 +32,16 @@ module etn_regs_sva
     // commands
     input logic load_req,
     input logic abort_req,
+    input logic swap_req,
+    input logic swap_with_load,
+
+    // model bank register and status
+    input logic        [    ORBIT_W-1:0] swap_orbit,
+    input logic                          load_wait,
+    input logic                          active,
+    input logic        [MODEL_BANKS-1:0] valid,
+    input logic                          swap_pending,
+    input swap_cause_e                   swap_cause,
 
     // interrupt and counter sources
     input logic load_done,
@@ -51,6 +61,8 @@ module etn_regs_sva
     input logic play_start,
     input logic play_done,
     input logic play_err,
+    input logic swap_done,
+    input logic swap_err,
 
     // counters and interrupt state
     input logic [ERRCNT_W-1:0] err_count [Counters],
@@ -88,6 +100,10 @@ module etn_regs_sva
   logic                         ctrl_write;
   logic                         load_written;
   logic                         abort_written;
+  logic                         swap_written;
+  logic                         swap_orbit_write;
+  logic                         status_read;
+  logic [                 31:0] swap_orbit_expected;
   logic [            IRQ_W-1:0] irq_event;
   logic [            IRQ_W-1:0] irq_w1c;
   logic [         Counters-1:0] count_event;
@@ -130,15 +146,25 @@ module etn_regs_sva
   end
 
   // Write acceptance cycle, as seen at the port
-  assign commit        = (aw_hs && (w_hs || w_open)) || (w_hs && aw_open);
-  assign commit_addr   = aw_hs ? s_axil_awaddr : aw_addr;
-  assign commit_data   = w_hs ? s_axil_wdata : w_data;
-  assign commit_strb   = w_hs ? s_axil_wstrb : w_strb;
+  assign commit           = (aw_hs && (w_hs || w_open)) || (w_hs && aw_open);
+  assign commit_addr      = aw_hs ? s_axil_awaddr : aw_addr;
+  assign commit_data      = w_hs ? s_axil_wdata : w_data;
+  assign commit_strb      = w_hs ? s_axil_wstrb : w_strb;
 
   // LOAD and ABORT are in byte lane 0
-  assign ctrl_write    = commit && commit_addr[CSR_ADDR_W-1:2] == R_CTRL[CSR_ADDR_W-1:2];
-  assign load_written  = ctrl_write && commit_strb[0] && commit_data[CTRL_LOAD];
-  assign abort_written = ctrl_write && commit_strb[0] && commit_data[CTRL_ABORT];
+  assign ctrl_write       = commit && commit_addr[CSR_ADDR_W-1:2] == R_CTRL[CSR_ADDR_W-1:2];
+  assign load_written     = ctrl_write && commit_strb[0] && commit_data[CTRL_LOAD];
+  assign abort_written    = ctrl_write && commit_strb[0] && commit_data[CTRL_ABORT];
+  assign swap_written     = ctrl_write && commit_strb[0] && commit_data[CTRL_SWAP];
+  assign swap_orbit_write = commit && commit_addr[CSR_ADDR_W-1:2] == R_SWAP_ORBIT[CSR_ADDR_W-1:2];
+  assign status_read      = ar_hs && s_axil_araddr[CSR_ADDR_W-1:2] == R_STATUS[CSR_ADDR_W-1:2];
+
+  always_comb begin
+    swap_orbit_expected = swap_orbit;
+    for (int b = 0; b < 4; b++) begin
+      if (commit_strb[b]) swap_orbit_expected[8*b+:8] = commit_data[8*b+:8];
+    end
+  end
 
   always_comb begin
     irq_w1c = '0;
@@ -158,6 +184,8 @@ module etn_regs_sva
   assign irq_event[IRQ_PLAY_START] = play_start;
   assign irq_event[IRQ_PLAY_DONE] = play_done;
   assign irq_event[IRQ_PLAY_ERR] = play_err;
+  assign irq_event[IRQ_SWAP_DONE] = swap_done;
+  assign irq_event[IRQ_SWAP_ERR] = swap_err;
 
   assign count_event = {
     spy_skip, play_miss, err_orbit, err_stray, err_extra, err_missing, err_late, err_long, err_short
@@ -253,6 +281,43 @@ module etn_regs_sva
 
   a_load_cmd :
   assert property (@(posedge clk) disable iff (!rst_n) load_req == (load_written && !abort_written));
+
+  a_swap_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_req == (swap_written && !abort_written));
+
+  a_swap_with_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    swap_with_load == (swap_written && load_written && !abort_written));
+
+  // ---------------------------------------------------------------------------
+  // Model bank register and status
+  // ---------------------------------------------------------------------------
+  a_swap_orbit_reset :
+  assert property (@(posedge clk) !rst_n |=> swap_orbit == '0);
+
+  a_swap_orbit_write :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_orbit_write |=> swap_orbit == $past(
+      swap_orbit_expected
+  ));
+
+  a_swap_orbit_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) !swap_orbit_write |=> swap_orbit == $past(
+      swap_orbit
+  ));
+
+  a_status_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    status_read |=> s_axil_rdata[ST_LOAD_WAIT] == $past(
+      load_wait
+  ) && s_axil_rdata[ST_ACTIVE] == $past(
+      active
+  ) && s_axil_rdata[ST_VALID+:MODEL_BANKS] == $past(
+      valid
+  ) && s_axil_rdata[ST_SWAP_PEND] == $past(
+      swap_pending
+  ) && s_axil_rdata[ST_SWAP_CAUSE+:4] == $past(
+      swap_cause
+  ));
 
   // ---------------------------------------------------------------------------
   // Interrupt
@@ -355,6 +420,14 @@ bind etn_regs etn_regs_sva u_etn_regs_sva (
     .s_axil_rready (s_axil_rready),
     .load_req      (csr.load_req),
     .abort_req     (csr.abort_req),
+    .swap_req      (model_bank.swap_req),
+    .swap_with_load(model_bank.swap_with_load),
+    .swap_orbit    (model_bank.swap_orbit),
+    .load_wait     (model_bank.load_wait),
+    .active        (model_bank.active),
+    .valid         (model_bank.valid),
+    .swap_pending  (model_bank.swap_pending),
+    .swap_cause    (model_bank.swap_cause),
     .load_done     (csr.load_done),
     .load_err      (csr.load_err),
     .err_short     (csr.err_short),
@@ -372,6 +445,8 @@ bind etn_regs etn_regs_sva u_etn_regs_sva (
     .play_start    (csr.play_start),
     .play_done     (csr.play_done),
     .play_err      (csr.play_err),
+    .swap_done     (model_bank.swap_done),
+    .swap_err      (model_bank.swap_err),
     .err_count     (err_count),
     .irq_status    (irq_status),
     .irq_enable    (irq_enable),
