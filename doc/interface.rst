@@ -1127,7 +1127,8 @@ NO_SHADOW    2    the shadow bank is not valid
 
 The other values of SWAP_CAUSE are NONE (0, no swap since reset, or a swap
 pending), DONE (1), TARGET (8, cancelled at the boundary) and ABORT (9,
-cancelled by ABORT).
+cancelled by ABORT). When a SWAP is accepted in a boundary cycle, SWAP_CAUSE
+takes the SWAP's cause rather than the outcome of the boundary.
 
 A LOAD accepted in cycle w while a swap is pending is refused. MODEL_OK reads
 clear from cycle w + 1, and the pending swap and the valid bits are unchanged.
@@ -1152,9 +1153,11 @@ table. A boundary is an orbit boundary (section 12.4) with a swap due.
 Case                                          Outcome
 ============================================= ==================================
 SWAP accepted in the boundary cycle           the swap takes effect; the SWAP is
-                                              refused with cause PENDING, which
-                                              SWAP_CAUSE reads, and SWAP_DONE
-                                              and SWAP_ERR both read set
+                                              refused with its cause of section
+                                              12.5 (PENDING when written
+                                              alone), which SWAP_CAUSE reads,
+                                              and SWAP_DONE and SWAP_ERR both
+                                              read set
 ABORT accepted in the boundary cycle          the swap takes effect, and the
                                               ABORT has no effect on it
 LOAD accepted in the boundary cycle           the swap takes effect, and the
