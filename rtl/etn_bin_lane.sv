@@ -5,17 +5,21 @@
 module etn_bin_lane
   import etn_pkg::*;
 #(
-    parameter int FEATURES = DEF_FEATURES,
-    parameter int LANE     = 0
+    parameter  int FEATURES = DEF_FEATURES,
+    localparam int RowW     = $clog2(beats_of(FEATURES)) + CUT_STEPS - 1
 ) (
     input logic clk,
 
-    // cut table rows
-    etn_load_if.cut load,
+    // queued cut row written into step j this cycle
+    input logic [CUT_STEPS-1:0] cut_write,
+    input logic [     RowW-1:0] cut_row,
+    input logic                 cut_bank,
+    input logic [    CUT_W-1:0] cut_value,
 
-    // step j read issued this cycle for beat step_beat[j]
+    // step j read issued this cycle for beat step_beat[j] of step_model_bank[j]
     input logic [CUT_STEPS-1:0]             step_read,
     input logic [CUT_STEPS-1:0][BEAT_W-1:0] step_beat,
+    input logic [CUT_STEPS-1:0]             step_model_bank,
 
     // feature at step 0, bin at step 6
     input  logic [FEAT_W-1:0] feature,
@@ -28,13 +32,13 @@ module etn_bin_lane
   // Step j compares in the cycle after its read, and the decision goes
   // straight into the address of step j+1.
   for (genvar j = 0; j < CUT_STEPS; j++) begin : g_step
-    localparam int Words = BEATS << j;
     localparam int AddrW = BeatW + j;
+    localparam int Words = MODEL_BANKS << AddrW;
 
     logic [FEAT_W-1:0] value;
     logic [       j:0] trail;
     logic [ AddrW-1:0] read_addr;
-    logic [ AddrW-1:0] addr;
+    logic [   AddrW:0] addr;
     logic [ CUT_W-1:0] cut;
     logic              decision;
     logic              write;
@@ -59,9 +63,9 @@ module etn_bin_lane
 
     assign decision = $signed(cut) < $signed(value);
 
-    // A row write takes the port, and the read of that cycle is lost
-    assign write    = load.we && (load.section == SEC_CUT) && (load.index == 3'(j));
-    assign addr     = write ? load.row[AddrW-1:0] : read_addr;
+    // Model bank as the top address bit
+    assign write    = cut_write[j];
+    assign addr     = write ? {cut_bank, cut_row[AddrW-1:0]} : {step_model_bank[j], read_addr};
 
     etn_ram_sp #(
         .WORDS(Words),
@@ -71,7 +75,7 @@ module etn_bin_lane
         .ce   (write || step_read[j]),
         .we   (write),
         .addr (addr),
-        .wdata(load.data[LANE*CUT_W+:CUT_W]),
+        .wdata(cut_value),
         .rdata(cut)
     );
   end

@@ -14,6 +14,9 @@ module etn_binning
           etn_bin_if.src  bin_wr
 );
 
+  localparam int RowW = $clog2(beats_of(FEATURES)) + CUT_STEPS - 1;
+  localparam int StepW = $clog2(CUT_STEPS);
+
   // ---------------------------------------------------------------------------
   // Stages
   // ---------------------------------------------------------------------------
@@ -23,11 +26,13 @@ module etn_binning
   logic [CUT_STEPS-1:0][BEAT_W-1:0] stage_beat;
   logic [CUT_STEPS-1:0][ TAG_W-1:0] stage_tag;
   logic [CUT_STEPS-1:0][BANK_W-1:0] stage_bank;
+  logic [CUT_STEPS-1:0]             stage_model_bank;
 
-  assign stage_valid[0] = feat.valid;
-  assign stage_beat[0]  = feat.beat;
-  assign stage_tag[0]   = feat.tag;
-  assign stage_bank[0]  = feat.bank;
+  assign stage_valid[0]      = feat.valid;
+  assign stage_beat[0]       = feat.beat;
+  assign stage_tag[0]        = feat.tag;
+  assign stage_bank[0]       = feat.bank;
+  assign stage_model_bank[0] = feat.model_bank;
 
   always_ff @(posedge clk) begin
     if (!rst_n) stage_valid[CUT_STEPS-1:1] <= '0;
@@ -35,9 +40,10 @@ module etn_binning
   end
 
   always_ff @(posedge clk) begin
-    stage_beat[CUT_STEPS-1:1] <= stage_beat[CUT_STEPS-2:0];
-    stage_tag[CUT_STEPS-1:1]  <= stage_tag[CUT_STEPS-2:0];
-    stage_bank[CUT_STEPS-1:1] <= stage_bank[CUT_STEPS-2:0];
+    stage_beat[CUT_STEPS-1:1]       <= stage_beat[CUT_STEPS-2:0];
+    stage_tag[CUT_STEPS-1:1]        <= stage_tag[CUT_STEPS-2:0];
+    stage_bank[CUT_STEPS-1:1]       <= stage_bank[CUT_STEPS-2:0];
+    stage_model_bank[CUT_STEPS-1:1] <= stage_model_bank[CUT_STEPS-2:0];
   end
 
   // ---------------------------------------------------------------------------
@@ -45,15 +51,63 @@ module etn_binning
   // ---------------------------------------------------------------------------
   logic [CUT_STEPS-1:0]             step_read;
   logic [CUT_STEPS-1:0][BEAT_W-1:0] step_beat;
+  logic [CUT_STEPS-1:0]             step_model_bank;
 
-  // Step 0 is read one cycle ahead of its feature. Beats of an event arrive in
-  // order, so the row is the beat after the current one, or beat 0 when no
-  // event is in progress. Step 0 reads every cycle for this reason.
-  assign step_read[0] = 1'b1;
-  assign step_beat[0] = (feat.valid && !feat.last) ? feat.beat + 1'b1 : '0;
+  // Step 0 is read one cycle ahead of its feature: beat 0 in the lead cycle,
+  // and the next beat in every feed cycle but the last. A lead never meets a
+  // feed that is not the last, so the row is 0 in the lead cycle.
+  assign step_read[0]                   = feat.lead || (feat.valid && !feat.last);
+  assign step_beat[0]                   = (feat.valid && !feat.last) ? feat.beat + 1'b1 : '0;
+  assign step_model_bank[0]             = feat.model_bank;
 
-  assign step_read[CUT_STEPS-1:1] = stage_valid[CUT_STEPS-2:0];
-  assign step_beat[CUT_STEPS-1:1] = stage_beat[CUT_STEPS-2:0];
+  assign step_read[CUT_STEPS-1:1]       = stage_valid[CUT_STEPS-2:0];
+  assign step_beat[CUT_STEPS-1:1]       = stage_beat[CUT_STEPS-2:0];
+  assign step_model_bank[CUT_STEPS-1:1] = stage_model_bank[CUT_STEPS-2:0];
+
+  // ---------------------------------------------------------------------------
+  // Cut row queue
+  // ---------------------------------------------------------------------------
+  logic                 push;
+  logic                 head_valid;
+  logic [    StepW-1:0] head_step;
+  logic [     RowW-1:0] head_row;
+  logic                 head_bank;
+  logic [   WORD_W-1:0] head_data;
+  logic [CUT_STEPS-1:0] cut_write;
+  logic                 cut_free_q;
+
+  assign push = load.we && (load.section == SEC_CUT) && (load.index < 3'(CUT_STEPS));
+
+  etn_cut_queue #(
+      .ROW_BITS(RowW)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (push),
+      .push_step (load.index[StepW-1:0]),
+      .push_row  (load.row[RowW-1:0]),
+      .push_bank (load.bank),
+      .push_data (load.data),
+      .head_valid(head_valid),
+      .head_step (head_step),
+      .head_row  (head_row),
+      .head_bank (head_bank),
+      .head_data (head_data),
+      .pop       (|cut_write)
+  );
+
+  // The head row goes into its step RAM in every lane when that RAM has no
+  // read in this cycle
+  for (genvar j = 0; j < CUT_STEPS; j++) begin : g_write
+    assign cut_write[j] = head_valid && (head_step == StepW'(j)) && !step_read[j];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cut_free_q <= 1'b0;
+    else cut_free_q <= |cut_write;
+  end
+
+  assign load.cut_free = cut_free_q;
 
   // ---------------------------------------------------------------------------
   // Lanes
@@ -62,15 +116,18 @@ module etn_binning
 
   for (genvar i = 0; i < LANES; i++) begin : g_lane
     etn_bin_lane #(
-        .FEATURES(FEATURES),
-        .LANE    (i)
+        .FEATURES(FEATURES)
     ) u_lane (
-        .clk      (clk),
-        .load     (load),
-        .step_read(step_read),
-        .step_beat(step_beat),
-        .feature  (feat.data[i*FEAT_W+:FEAT_W]),
-        .bin      (values[i*BIN_W+:BIN_W])
+        .clk            (clk),
+        .cut_write      (cut_write),
+        .cut_row        (head_row),
+        .cut_bank       (head_bank),
+        .cut_value      (head_data[i*CUT_W+:CUT_W]),
+        .step_read      (step_read),
+        .step_beat      (step_beat),
+        .step_model_bank(step_model_bank),
+        .feature        (feat.data[i*FEAT_W+:FEAT_W]),
+        .bin            (values[i*BIN_W+:BIN_W])
     );
   end
 
@@ -79,9 +136,6 @@ module etn_binning
   assign bin_wr.values     = values;
   assign bin_wr.tag        = stage_tag[CUT_STEPS-1];
   assign bin_wr.bank       = stage_bank[CUT_STEPS-1];
-
-  // Interface skeleton of the second model bank
-  assign bin_wr.model_bank = 1'b0;
-  assign load.cut_free     = 1'b0;
+  assign bin_wr.model_bank = stage_model_bank[CUT_STEPS-1];
 
 endmodule : etn_binning

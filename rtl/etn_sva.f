@@ -2,6 +2,7 @@ rtl/sva/etn_axi_port_sva.sv
 rtl/sva/etn_bin_bank_sva.sv
 rtl/sva/etn_bin_lane_sva.sv
 rtl/sva/etn_binning_sva.sv
+rtl/sva/etn_cut_queue_sva.sv
 rtl/sva/etn_decision_sva.sv
 rtl/sva/etn_engine_sva.sv
 rtl/sva/etn_event_in_sva.sv

@@ -19,6 +19,7 @@ rtl/etn_clock_gate.sv
 rtl/etn_fifo.sv
 rtl/etn_event_in.sv
 rtl/etn_bin_lane.sv
+rtl/etn_cut_queue.sv
 rtl/etn_binning.sv
 rtl/etn_bin_bank.sv
 rtl/etn_and_or3.sv

@@ -8,6 +8,7 @@ module etn_bin_lane_sva
     input logic                             clk,
     input logic                             rst_n,
     input logic [CUT_STEPS-1:0]             step_read,
+    input logic [CUT_STEPS-1:0]             cut_write,
     input logic [   FEAT_W-1:0]             feature,
     input logic [    BIN_W-1:0]             bin,
     input logic [CUT_STEPS-1:0]             decision,
@@ -47,9 +48,12 @@ module etn_bin_lane_sva
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  // Step 0 is read every cycle because its row is chosen a cycle early
-  a_head_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) step_read[0]);
+  // A row write never takes the port from a read
+  a_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (cut_write & step_read) == '0);
+
+  a_write_one_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cut_write));
 
   a_value_carried :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -75,6 +79,7 @@ bind etn_bin_lane etn_bin_lane_sva u_etn_bin_lane_sva (
     .clk(clk),
     .rst_n(etn_binning.rst_n),
     .step_read(step_read),
+    .cut_write(cut_write),
     .feature(feature),
     .bin(bin),
     .decision({

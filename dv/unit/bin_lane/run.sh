@@ -13,10 +13,13 @@ rtl=(
   rtl/etn_load_if.sv
   rtl/etn_bin_if.sv
   rtl/etn_ram_sp.sv
+  rtl/etn_ram_1r1w.sv
   dv/macros/*.sv
   rtl/etn_bin_lane.sv
+  rtl/etn_cut_queue.sv
   rtl/etn_binning.sv
   rtl/sva/etn_bin_lane_sva.sv
+  rtl/sva/etn_cut_queue_sva.sv
   rtl/sva/etn_binning_sva.sv
   dv/unit/bin_lane/etn_bin_lane_tb.sv
 )
