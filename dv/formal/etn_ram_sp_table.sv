@@ -4,8 +4,8 @@
 
 // Takes the place of etn_ram_sp in the tree path proof. The contents are the
 // free tables of etn_tree_path_check, reached by name, and writes are ignored
-// because the harness holds the load port idle. Cut RAMs are told apart by
-// depth and the node RAM by width.
+// because the harness holds the cut write port idle. Cut RAMs are told apart
+// by depth and the node RAM by width.
 module etn_ram_sp
   import etn_pkg::*;
 #(

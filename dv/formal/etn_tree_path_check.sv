@@ -10,7 +10,6 @@ module etn_tree_path_check
   import etn_pkg::*;
 #(
     parameter  int FEATURES = 16,
-    parameter  int LANE     = 0,
     parameter  int CHECK    = 0,
     localparam int Cuts     = (1 << CUT_STEPS) - 1,
     localparam int Beats    = beats_of(FEATURES)
@@ -20,10 +19,12 @@ module etn_tree_path_check
     // tracked beat, its step 0 read issued in this cycle
     input logic              mark,
     input logic [BEAT_W-1:0] mark_beat,
+    input logic              mark_bank,
 
     // reads of other beats
     input logic [CUT_STEPS-1:0]             step_read,
     input logic [CUT_STEPS-1:0][BEAT_W-1:0] step_beat,
+    input logic [CUT_STEPS-1:0]             step_model_bank,
     input logic [   FEAT_W-1:0]             feature,
 
     // level inputs
@@ -32,7 +33,7 @@ module etn_tree_path_check
 );
 
   localparam int BeatW = $clog2(Beats);
-  localparam int TopAddrW = BeatW + CUT_STEPS - 1;
+  localparam int TopAddrW = BeatW + CUT_STEPS;
   localparam int Last = CUT_STEPS - 1;
   localparam int Bracket = 0;
   localparam int Level = 1;
@@ -43,24 +44,28 @@ module etn_tree_path_check
   // ---------------------------------------------------------------------------
   // The tables hold their value from a free start, so the solver takes them as
   // constants.
-  logic [ Beats-1:0][Cuts-1:0][CUT_W-1:0] cuts;
-  logic [NODE_W-1:0]                      node;
+  logic [MODEL_BANKS-1:0][Beats-1:0][Cuts-1:0][CUT_W-1:0] cuts;
+  logic [     NODE_W-1:0]                                 node;
 
   always_ff @(posedge clk) begin
     cuts <= cuts;
     node <= node;
   end
 
-  // Row b x 2^j + p of step j holds c[p x 2^(7-j) + 2^(6-j) - 1] of beat b
-  logic [(Beats<<Last)*CUT_W-1:0] cut_rows[TopAddrW+1];
+  // Row m x 2^(BeatW+j) + b x 2^j + p of step j holds
+  // c[p x 2^(7-j) + 2^(6-j) - 1] of beat b in model bank m. A step RAM is
+  // told apart by its address width BeatW + j + 1.
+  logic [(1<<TopAddrW)*CUT_W-1:0] cut_rows[TopAddrW+1];
 
   always_comb begin
     for (int a = 0; a <= TopAddrW; a++) cut_rows[a] = '0;
     for (int j = 0; j < CUT_STEPS; j++) begin
-      for (int b = 0; b < Beats; b++) begin
-        for (int p = 0; p < (1 << j); p++) begin
-          cut_rows[BeatW+j][((b<<j)+p)*CUT_W+:CUT_W] =
-              cuts[b][p*(1<<(CUT_STEPS-j))+(1<<(Last-j))-1];
+      for (int m = 0; m < MODEL_BANKS; m++) begin
+        for (int b = 0; b < Beats; b++) begin
+          for (int p = 0; p < (1 << j); p++) begin
+            cut_rows[BeatW+j+1][((m<<(BeatW+j))+(b<<j)+p)*CUT_W+:CUT_W] =
+                cuts[m][b][p*(1<<(CUT_STEPS-j))+(1<<(Last-j))-1];
+          end
         end
       end
     end
@@ -69,29 +74,25 @@ module etn_tree_path_check
   // ---------------------------------------------------------------------------
   // Lane
   // ---------------------------------------------------------------------------
-  etn_load_if load ();
-
-  assign load.we      = 1'b0;
-  assign load.section = SEC_HEADER;
-  assign load.index   = '0;
-  assign load.group   = 1'b0;
-  assign load.row     = '0;
-  assign load.data    = '0;
-
+  // The cut write port is held idle
   logic [CUT_STEPS-1:0]             lane_read;
   logic [CUT_STEPS-1:0][BEAT_W-1:0] lane_beat;
+  logic [CUT_STEPS-1:0]             lane_model_bank;
   logic [    BIN_W-1:0]             bin;
 
   etn_bin_lane #(
-      .FEATURES(FEATURES),
-      .LANE    (LANE)
+      .FEATURES(FEATURES)
   ) u_lane (
-      .clk      (clk),
-      .load     (load),
-      .step_read(lane_read),
-      .step_beat(lane_beat),
-      .feature  (feature),
-      .bin      (bin)
+      .clk            (clk),
+      .cut_write      ('0),
+      .cut_row        ('0),
+      .cut_bank       (1'b0),
+      .cut_value      ('0),
+      .step_read      (lane_read),
+      .step_beat      (lane_beat),
+      .step_model_bank(lane_model_bank),
+      .feature        (feature),
+      .bin            (bin)
   );
 
   // ---------------------------------------------------------------------------
@@ -102,28 +103,33 @@ module etn_tree_path_check
   logic              first = 1'b1;
   logic [    Last:0] track = '0;
   logic [BEAT_W-1:0] beat_q;
+  logic              bank_q;
   logic [FEAT_W-1:0] value_q;
 
   always_ff @(posedge clk) begin
     first <= 1'b0;
     track <= {track[Last-1:0], mark};
     if (mark) beat_q <= mark_beat;
+    if (mark) bank_q <= mark_bank;
     if (track[0]) value_q <= feature;
   end
 
   // Reads of the tracked beat follow the binning schedule, and every other
   // read is free.
   always_comb begin
-    lane_read = step_read;
-    lane_beat = step_beat;
+    lane_read       = step_read;
+    lane_beat       = step_beat;
+    lane_model_bank = step_model_bank;
     if (mark) begin
-      lane_read[0] = 1'b1;
-      lane_beat[0] = mark_beat;
+      lane_read[0]       = 1'b1;
+      lane_beat[0]       = mark_beat;
+      lane_model_bank[0] = mark_bank;
     end
     for (int j = 1; j < CUT_STEPS; j++) begin
       if (track[j-1]) begin
-        lane_read[j] = 1'b1;
-        lane_beat[j] = beat_q;
+        lane_read[j]       = 1'b1;
+        lane_beat[j]       = beat_q;
+        lane_model_bank[j] = bank_q;
       end
     end
   end
@@ -141,8 +147,8 @@ module etn_tree_path_check
   logic [CUT_W-1:0] cut_below;
 
   assign below_bin = bin - 1'b1;
-  assign cut_above = cuts[beat_q][(bin==Pad)?'0 : bin];
-  assign cut_below = cuts[beat_q][(bin=='0)?'0 : below_bin];
+  assign cut_above = cuts[bank_q][beat_q][(bin==Pad)?'0 : bin];
+  assign cut_below = cuts[bank_q][beat_q][(bin=='0)?'0 : below_bin];
 
   always_comb begin
     if (CHECK == Bracket && !first && track[Last]) begin
