@@ -34,6 +34,9 @@ module etn_model_loader
   localparam logic [2:0] NodeLastLevel = 3'(DEPTH - 1);
   localparam logic LastGroup = 1'(Groups - 1);
   localparam int OutstW = $clog2(AXI_MAX_OUTST + 1);
+  localparam int CutEnd = 3 + cut_words(FEATURES);
+  localparam int CutWalkW = $clog2(CutEnd + 1);
+  localparam int RoomW = $clog2(CUT_QUEUE_ROWS + 1);
 
   // ---------------------------------------------------------------------------
   // Control state
@@ -45,6 +48,10 @@ module etn_model_loader
   logic                         length_match;
   logic                         params_ok;
   logic                         start;
+  logic                         refused;
+  logic                         target;
+  logic                         target_busy;
+  logic                         load_bank;
   logic                         abort_take;
   logic                         done_ok;
 
@@ -82,6 +89,17 @@ module etn_model_loader
   logic                         walk_clk;
   logic                         request_clk;
 
+  // cut queue credits
+  logic         [ CutWalkW-1:0] cut_walk;
+  logic                         cut_reserve;
+  logic                         room_ok;
+  logic         [    RoomW-1:0] cut_room;
+  logic         [    RoomW-1:0] cut_pending;
+  logic         [    RoomW-1:0] room_step;
+  logic                         beat_reserved;
+  logic                         cut_row;
+  logic                         ar_reserved;
+
   // word position
   img_section_e                 section;
   logic         [          2:0] index;
@@ -101,6 +119,12 @@ module etn_model_loader
   // Start and parameter check
   // ---------------------------------------------------------------------------
   assign start = csr.load_req && (state == LS_IDLE);
+  assign refused = model_bank.swap_pending;
+
+  // While a commit waits for its activation the active bank is the target,
+  // because the activation makes it the shadow
+  assign target = model_bank.activating ? model_bank.active : !model_bank.active;
+  assign target_busy = model_bank.reading[target];
 
   assign params_ok = (csr.model_base[3:0] == 4'd0) && (csr.model_len[3:0] == 4'd0) &&
       (csr.model_line[3:0] == 4'd0) && (csr.model_stride[3:0] == 4'd0) &&
@@ -140,7 +164,7 @@ module etn_model_loader
   assign trailer_good = beat_write && at_trailer;
 
   // A beat checked in the same cycle as an ABORT is taken as the earlier event
-  assign abort_take   = csr.abort_req && live && !beat_fail;
+  assign abort_take   = csr.abort_req && (live || (state == LS_WAIT)) && !beat_fail;
 
   // An ABORT in the last cycle of a good load still turns it into a failed one
   assign done_ok      = finish_ok && !csr.abort_req;
@@ -161,12 +185,23 @@ module etn_model_loader
       if (start) begin
         csr.model_ok <= 1'b0;
         length_match <= (csr.model_len == ImageBytes);
-        if (params_ok) begin
-          state <= LS_READ;
-        end else begin
+        if (refused) begin
+          state       <= LS_DRAIN;
+          first_cause <= LC_SWAP;
+        end else if (!params_ok) begin
           state       <= LS_DRAIN;
           first_cause <= LC_PARAM;
+        end else if (target_busy) begin
+          state <= LS_WAIT;
+        end else begin
+          state <= LS_READ;
         end
+      end
+
+      // Every crossing takes an active target up to its activation, so its
+      // reader bit stays set past the activation and alone ends the wait
+      if ((state == LS_WAIT) && !model_bank.reading[load_bank]) begin
+        state <= LS_READ;
       end
 
       if (beat_fail || abort_take) begin
@@ -229,7 +264,7 @@ module etn_model_loader
 
   // No new read goes out in the cycle an error is found
   assign issue = live && (total_left != '0) && (issued != OutstW'(AXI_MAX_OUTST)) &&
-      (!ar_valid || axi.arready) && !beat_fail && !csr.abort_req;
+      (!ar_valid || axi.arready) && room_ok && !beat_fail && !csr.abort_req;
 
   // A request that the port has not yet put on the pins is withdrawn once the
   // load ends, so a read waiting behind playback is never issued after an
@@ -256,8 +291,10 @@ module etn_model_loader
       total_left   <= csr.model_len[AXI_ADDR_W-1:4];
       line_beats   <= csr.model_line[AXI_ADDR_W-1:4];
       stride_beats <= csr.model_stride[AXI_ADDR_W-1:4];
+      cut_walk     <= CutWalkW'(CutEnd);
     end else begin
       total_left <= total_left - AddrBeatW'(burst_beats);
+      cut_walk   <= (CutWalkW'(burst_beats) >= cut_walk) ? '0 : cut_walk - CutWalkW'(burst_beats);
       if (line_end) begin
         line_left <= line_beats;
         next_addr <= line_next;
@@ -279,8 +316,9 @@ module etn_model_loader
   );
 
   always_ff @(posedge request_clk) begin
-    ar_addr <= next_addr;
-    ar_len  <= 4'(burst_beats - 5'd1);
+    ar_addr     <= next_addr;
+    ar_len      <= 4'(burst_beats - 5'd1);
+    ar_reserved <= cut_reserve;
   end
 
   always_ff @(posedge clk) begin
@@ -294,6 +332,37 @@ module etn_model_loader
         ar_valid <= 1'b0;
       end
       issued <= issued + OutstW'(issue) - OutstW'(beat && axi.rlast) - OutstW'(ar_drop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cut queue credits
+  // ---------------------------------------------------------------------------
+  // Until the walk passes the last cut row, every beat of a read is reserved
+  // in the queue at issue. A reserved beat that is not written as a cut row
+  // gives its place back on arrival, and a cut row holds it until binning
+  // frees it. The count runs across loads, because rows of an ended load may
+  // still wait in the queue.
+  assign cut_reserve   = (cut_walk != '0);
+  assign room_ok       = !cut_reserve || (RoomW'(burst_beats) <= cut_room);
+  assign beat_reserved = beat && (cut_pending != '0);
+  assign cut_row       = beat_write && (section == SEC_CUT);
+
+  // A read issue and a withdrawn request never meet, so one term moves beats
+  // between the room and the reservation
+  always_comb begin
+    if (issue && cut_reserve) room_step = -RoomW'(burst_beats);
+    else if (ar_drop && ar_reserved) room_step = RoomW'(ar_len) + 1'b1;
+    else room_step = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cut_room    <= RoomW'(CUT_QUEUE_ROWS);
+      cut_pending <= '0;
+    end else begin
+      cut_room <= cut_room + room_step + RoomW'(beat_reserved && !cut_row) + RoomW'(load.cut_free);
+      cut_pending <= cut_pending - room_step - RoomW'(beat_reserved);
     end
   end
 
@@ -413,11 +482,28 @@ module etn_model_loader
     load.data <= axi.rdata;
   end
 
-  // Interface skeleton of the second model bank
-  assign load.bank              = 1'b0;
-  assign model_bank.valid       = '0;
-  assign model_bank.commit      = 1'b0;
-  assign model_bank.commit_bank = 1'b0;
-  assign model_bank.load_wait   = 1'b0;
+  // ---------------------------------------------------------------------------
+  // Target bank and valid bits
+  // ---------------------------------------------------------------------------
+  logic [MODEL_BANKS-1:0] bank_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_bank  <= 1'b0;
+      bank_valid <= '0;
+    end else begin
+      if (start && !refused) begin
+        load_bank          <= target;
+        bank_valid[target] <= 1'b0;
+      end
+      if (csr.load_done) bank_valid[load_bank] <= 1'b1;
+    end
+  end
+
+  assign load.bank              = load_bank;
+  assign model_bank.valid       = bank_valid;
+  assign model_bank.commit      = csr.load_done;
+  assign model_bank.commit_bank = load_bank;
+  assign model_bank.load_wait   = (state == LS_WAIT);
 
 endmodule : etn_model_loader

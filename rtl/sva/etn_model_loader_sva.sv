@@ -7,34 +7,47 @@ module etn_model_loader_sva
 #(
     parameter int FEATURES = DEF_FEATURES,
     parameter int ENGINES  = DEF_ENGINES,
-    parameter int DEPTH    = DEF_DEPTH
+    parameter int DEPTH    = DEF_DEPTH,
+    parameter int ROOM_W   = $clog2(CUT_QUEUE_ROWS + 1)
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic         [AXI_ADDR_W-1:0] model_base,
-    input logic         [          31:0] model_len,
-    input logic         [          31:0] model_line,
-    input logic         [          31:0] model_stride,
-    input logic                          load_req,
-    input logic                          abort_req,
-    input logic                          model_ok,
-    input logic                          load_busy,
-    input logic                          load_drain,
-    input load_cause_e                   load_cause,
-    input logic                          load_done,
-    input logic                          load_err,
-    input logic                          arvalid,
-    input logic                          arready,
-    input logic                          arshown,
-    input logic         [AXI_ADDR_W-1:0] araddr,
-    input logic         [ AXI_LEN_W-1:0] arlen,
-    input logic                          rvalid,
-    input logic                          rlast,
-    input logic                          we,
-    input img_section_e                  section,
-    input logic         [           2:0] index,
-    input logic                          group,
-    input logic         [     ROW_W-1:0] row
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic         [ AXI_ADDR_W-1:0] model_base,
+    input logic         [           31:0] model_len,
+    input logic         [           31:0] model_line,
+    input logic         [           31:0] model_stride,
+    input logic                           load_req,
+    input logic                           abort_req,
+    input logic                           model_ok,
+    input logic                           load_busy,
+    input logic                           load_drain,
+    input load_cause_e                    load_cause,
+    input logic                           load_done,
+    input logic                           load_err,
+    input logic                           arvalid,
+    input logic                           arready,
+    input logic                           arshown,
+    input logic         [ AXI_ADDR_W-1:0] araddr,
+    input logic         [  AXI_LEN_W-1:0] arlen,
+    input logic                           rvalid,
+    input logic                           rlast,
+    input logic                           we,
+    input img_section_e                   section,
+    input logic         [            2:0] index,
+    input logic                           group,
+    input logic         [      ROW_W-1:0] row,
+    input logic                           load_bank,
+    input logic                           cut_free,
+    input logic         [     ROOM_W-1:0] cut_room,
+    input logic         [     ROOM_W-1:0] cut_pending,
+    input logic                           active,
+    input logic                           activating,
+    input logic                           swap_pending,
+    input logic         [MODEL_BANKS-1:0] reading,
+    input logic         [MODEL_BANKS-1:0] valid,
+    input logic                           commit,
+    input logic                           commit_bank,
+    input logic                           load_wait
 );
 
   localparam int Beats = beats_of(FEATURES);
@@ -270,7 +283,8 @@ module etn_model_loader_sva
       ar_done |-> burst_bytes <= line_rest && burst_bytes <= total_rest);
 
   a_ar_when_reading :
-  assert property (@(posedge clk) disable iff (!rst_n) new_request |-> load_busy && !load_drain);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_request |-> load_busy && !load_drain && !load_wait);
 
   a_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight <= AXI_MAX_OUTST);
@@ -278,12 +292,158 @@ module etn_model_loader_sva
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !load_busy |-> !arvalid && in_flight == 0);
 
+  // ---------------------------------------------------------------------------
+  // Target bank, valid bits and commit
+  // ---------------------------------------------------------------------------
+  logic                   accepted;
+  logic                   target;
+  logic                   target_read;
+  logic                   params_ok;
+  logic                   reads_on;
+  logic                   accepted_q;
+  logic                   target_q;
+  logic                   target_read_q;
+  logic                   commit_q;
+  logic                   commit_bank_q;
+  logic [MODEL_BANKS-1:0] valid_q;
+  logic [MODEL_BANKS-1:0] valid_start;
+
+  assign accepted = start && !swap_pending;
+  assign target = activating ? active : !active;
+  assign target_read = reading[target];
+  assign params_ok = (model_base[3:0] == 4'd0) && (model_len[3:0] == 4'd0) &&
+      (model_line[3:0] == 4'd0) && (model_stride[3:0] == 4'd0) && (model_len != '0) &&
+      (model_line != '0) && (model_stride >= model_line);
+  assign reads_on = load_busy && !load_drain && !load_wait;
+
+  always_ff @(posedge clk) begin
+    accepted_q    <= accepted;
+    target_q      <= target;
+    target_read_q <= target_read;
+    commit_q      <= commit;
+    commit_bank_q <= commit_bank;
+    valid_q       <= valid;
+    if (start) valid_start <= valid;
+  end
+
+  a_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accepted |=> load_bank == target_q && !valid[load_bank]);
+
+  a_bank_held :
+  assert property (@(posedge clk) disable iff (!rst_n) load_busy |=> $stable(load_bank));
+
+  a_commit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) commit == load_done && commit_bank == load_bank);
+
+  a_commit_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |=> valid[commit_bank]);
+
+  a_valid_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (valid & ~valid_q) != '0 |-> commit_q && valid == (valid_q | MODEL_BANKS'(1 << commit_bank_q)));
+
+  a_valid_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_q & ~valid) != '0 |-> accepted_q);
+
+  // The loader writes only a shadow bank that no crossing reads. While reads
+  // run no activation is pending, because a commit ends the load.
+  a_shadow_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reads_on |-> active != load_bank && !activating && !reading[load_bank]);
+
+  a_shadow_write :
+  assert property (@(posedge clk) disable iff (!rst_n) we |-> !reading[load_bank]);
+
+  // ---------------------------------------------------------------------------
+  // Wait for the target bank
+  // ---------------------------------------------------------------------------
+  a_wait_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) load_wait |-> load_busy && !load_drain);
+
+  a_wait_enter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accepted && params_ok |=> load_wait == target_read_q && load_busy && !load_drain);
+
+  a_wait_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_wait && reading[load_bank] && !abort_req |=> load_wait);
+
+  a_wait_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_wait && !reading[load_bank] && !abort_req |=> reads_on);
+
+  a_wait_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(load_wait) |-> accepted_q);
+
+  a_wait_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_wait && abort_req |=> load_drain && !load_wait ##1 load_drain && load_err
+      ##1 !load_busy && load_cause == LC_ABORT);
+
+  // ---------------------------------------------------------------------------
+  // LOAD refused while a swap is pending, and invalid parameters
+  // ---------------------------------------------------------------------------
+  a_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && swap_pending |=> load_drain && !model_ok && valid == valid_start
+      ##1 load_drain && load_err && valid == valid_start
+      ##1 !load_busy && load_cause == LC_SWAP && valid == valid_start);
+
+  a_refused_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) start && swap_pending |=> !arvalid [* 3]);
+
+  a_param :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accepted && !params_ok |=> load_drain ##1 load_drain && load_err
+      ##1 !load_busy && load_cause == LC_PARAM);
+
+  // ---------------------------------------------------------------------------
+  // Cut queue credits
+  // ---------------------------------------------------------------------------
+  // Rows sent and not yet freed must fit the queue, and the loader's room and
+  // reserved beats must account for every other place of it
+  logic cut_sent;
+  int   queued;
+  int   beats_out;
+
+  assign cut_sent = we && (section == SEC_CUT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued    <= 0;
+      beats_out <= 0;
+    end else begin
+      queued    <= queued + int'(cut_sent) - int'(cut_free);
+      beats_out <= beats_out + (ar_done ? int'(arlen) + 1 : 0) - int'(rvalid);
+    end
+  end
+
+  a_cut_free_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_free |-> queued > 0);
+
+  a_cut_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queued + int'(cut_sent) <= CUT_QUEUE_ROWS);
+
+  a_cut_credits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(cut_room) + int'(cut_pending) + queued + int'(cut_sent) == CUT_QUEUE_ROWS);
+
+  a_cut_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(cut_pending) <= beats_out + (arvalid ? int'(arlen) + 1 : 0));
+
+  a_cut_no_leak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !load_busy && beats_out == 0 && !arvalid |-> cut_pending == '0);
+
 endmodule : etn_model_loader_sva
 
 bind etn_model_loader etn_model_loader_sva #(
     .FEATURES(FEATURES),
     .ENGINES (ENGINES),
-    .DEPTH   (DEPTH)
+    .DEPTH   (DEPTH),
+    .ROOM_W  (RoomW)
 ) u_etn_model_loader_sva (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -310,5 +470,17 @@ bind etn_model_loader etn_model_loader_sva #(
     .section     (load.section),
     .index       (load.index),
     .group       (load.group),
-    .row         (load.row)
+    .row         (load.row),
+    .load_bank   (load.bank),
+    .cut_free    (load.cut_free),
+    .cut_room    (cut_room),
+    .cut_pending (cut_pending),
+    .active      (model_bank.active),
+    .activating  (model_bank.activating),
+    .swap_pending(model_bank.swap_pending),
+    .reading     (model_bank.reading),
+    .valid       (model_bank.valid),
+    .commit      (model_bank.commit),
+    .commit_bank (model_bank.commit_bank),
+    .load_wait   (model_bank.load_wait)
 );
