@@ -20,7 +20,6 @@ module etn_decision
 
   localparam int XingCycles = XING_CYCLES;
   localparam int TScore = t_score(DEPTH, ENGINES);
-  localparam int OkW = $clog2(TScore + 1);
 
   // Crossings whose labels are alive at once. The entry of crossing n may be
   // rewritten by a later crossing at the end of its decision cycle, which is
@@ -30,27 +29,33 @@ module etn_decision
   localparam int MetaSlots = 1 << MetaIdxW;
 
   // ---------------------------------------------------------------------------
-  // Thresholds
+  // Thresholds of both banks
   // ---------------------------------------------------------------------------
   logic               threshold_we;
-  logic               threshold_clk;
-  logic [SCORE_W-1:0] threshold     [CLASSES];
+  logic [SCORE_W-1:0] threshold_set[MODEL_BANKS][CLASSES];
 
   logic               unused_load;
 
   assign threshold_we = load.we && (load.section == SEC_CONST1);
   assign unused_load  = ^{load.index, load.group, load.row};
 
-  etn_clock_gate u_threshold_gate (
-      .clk (clk),
-      .en  (threshold_we),
-      .gclk(threshold_clk)
-  );
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
+    logic               threshold_clk;
+    logic [SCORE_W-1:0] threshold     [CLASSES];
 
-  always_ff @(posedge threshold_clk) begin
-    for (int c = 0; c < CLASSES; c++) begin
-      threshold[c] <= load.data[CONST_THRESH+SCORE_W*c+:SCORE_W];
+    etn_clock_gate u_threshold_gate (
+        .clk (clk),
+        .en  (threshold_we && (load.bank == 1'(b))),
+        .gclk(threshold_clk)
+    );
+
+    always_ff @(posedge threshold_clk) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        threshold[c] <= load.data[CONST_THRESH+SCORE_W*c+:SCORE_W];
+      end
     end
+
+    assign threshold_set[b] = threshold;
   end
 
   // ---------------------------------------------------------------------------
@@ -85,21 +90,29 @@ module etn_decision
   assign labels = meta_table[score.tag[MetaIdxW-1:0]];
 
   // ---------------------------------------------------------------------------
-  // Model held
+  // Thresholds of the crossing's bank
   // ---------------------------------------------------------------------------
-  // ok_run counts the cycles before this one with MODEL_OK set, up to T_SCORE
-  logic [OkW-1:0] ok_run;
-  logic           model_held;
+  logic [MODEL_BANKS-1:0] decide_bank;
+  logic [    SCORE_W-1:0] threshold   [CLASSES];
+  logic                   unused_csr;
 
+  // The tag of the deciding crossing and its labels are already stable a
+  // cycle before score.valid, so the one-hot bank select is taken from a
+  // register to keep the table lookup out of the compare path.
   always_ff @(posedge clk) begin
-    if (!rst_n || !csr.model_ok) begin
-      ok_run <= '0;
-    end else if (ok_run != OkW'(TScore)) begin
-      ok_run <= ok_run + 1'b1;
+    decide_bank <= MODEL_BANKS'(1) << labels.model_bank;
+  end
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      threshold[c] = '0;
+      for (int b = 0; b < MODEL_BANKS; b++) begin
+        threshold[c] = threshold[c] | ({SCORE_W{decide_bank[b]}} & threshold_set[b][c]);
+      end
     end
   end
 
-  assign model_held = csr.model_ok && (ok_run == OkW'(TScore));
+  assign unused_csr = csr.model_ok;
 
   // ---------------------------------------------------------------------------
   // Class bits and prescale
@@ -108,7 +121,7 @@ module etn_decision
   logic [MAX_CLASSES-1:0] class_bits;
   logic [MAX_CLASSES-1:0] trig_bits;
 
-  assign unmasked = labels.run && (labels.status == EV_VALID) && model_held;
+  assign unmasked = labels.run && (labels.status == EV_VALID) && labels.model_valid;
 
   for (genvar c = 0; c < MAX_CLASSES; c++) begin : g_class
     if (c < CLASSES) begin : g_used
@@ -164,8 +177,9 @@ module etn_decision
     word_next[WF_STATUS+:$bits(ev_status_e)] = labels.status;
     word_next[WF_PLAYBACK]                   = labels.playback;
     word_next[WF_RUN]                        = labels.run;
-    word_next[WF_MODEL]                      = model_held;
+    word_next[WF_MODEL]                      = labels.model_valid;
     word_next[WF_ORBITERR]                   = labels.orbit_err;
+    word_next[WF_BANK]                       = labels.model_bank;
     word_next[WF_SEQ+:TAG_W]                 = score.tag;
   end
 

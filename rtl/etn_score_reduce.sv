@@ -22,14 +22,12 @@ module etn_score_reduce
   localparam logic [SCORE_W-1:0] ScoreMin = {1'b1, {(SCORE_W - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
-  // Model constants
+  // Model constants of both banks
   // ---------------------------------------------------------------------------
   logic               base_we;
   logic               map_we;
-  logic               base_clk;
-  logic               map_clk;
-  logic [SCORE_W-1:0] base        [CLASSES];
-  logic [CLASS_W-1:0] slot_class  [  SLOTS];
+  logic [SCORE_W-1:0] base_set      [MODEL_BANKS][CLASSES];
+  logic [CLASS_W-1:0] slot_class_set[MODEL_BANKS][  SLOTS];
 
   logic               unused_load;
 
@@ -37,28 +35,38 @@ module etn_score_reduce
   assign map_we      = load.we && (load.section == SEC_CONST1);
   assign unused_load = ^{load.index, load.group, load.row};
 
-  etn_clock_gate u_base_gate (
-      .clk (clk),
-      .en  (base_we),
-      .gclk(base_clk)
-  );
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
+    logic               base_clk;
+    logic               map_clk;
+    logic [SCORE_W-1:0] base      [CLASSES];
+    logic [CLASS_W-1:0] slot_class[  SLOTS];
 
-  etn_clock_gate u_map_gate (
-      .clk (clk),
-      .en  (map_we),
-      .gclk(map_clk)
-  );
+    etn_clock_gate u_base_gate (
+        .clk (clk),
+        .en  (base_we && (load.bank == 1'(b))),
+        .gclk(base_clk)
+    );
 
-  always_ff @(posedge base_clk) begin
-    for (int c = 0; c < CLASSES; c++) begin
-      base[c] <= load.data[CONST_BASE+SCORE_W*c+:SCORE_W];
+    etn_clock_gate u_map_gate (
+        .clk (clk),
+        .en  (map_we && (load.bank == 1'(b))),
+        .gclk(map_clk)
+    );
+
+    always_ff @(posedge base_clk) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        base[c] <= load.data[CONST_BASE+SCORE_W*c+:SCORE_W];
+      end
     end
-  end
 
-  always_ff @(posedge map_clk) begin
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_class[s] <= load.data[CONST_MAP+CLASS_W*s+:CLASS_W];
+    always_ff @(posedge map_clk) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_class[s] <= load.data[CONST_MAP+CLASS_W*s+:CLASS_W];
+      end
     end
+
+    assign base_set[b]       = base;
+    assign slot_class_set[b] = slot_class;
   end
 
   // ---------------------------------------------------------------------------
@@ -100,7 +108,7 @@ module etn_score_reduce
   // ---------------------------------------------------------------------------
   logic [CLASS_W-1:0] leaf_class;
   logic [Stages-1:0] pipe_valid;
-  logic [Stages-1:0] pipe_first;
+  logic [Stages-1:0] pipe_first[MODEL_BANKS];
   logic [Stages-1:0] pipe_last;
   logic [CLASS_W-1:0] pipe_class[Stages];
   logic [TAG_W-1:0] crossing_tag;
@@ -108,7 +116,7 @@ module etn_score_reduce
   always_comb begin
     leaf_class = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (leaf.slot == SLOT_W'(s)) leaf_class = slot_class[s];
+      if (leaf.slot == SLOT_W'(s)) leaf_class = slot_class_set[leaf.model_bank][s];
     end
   end
 
@@ -121,7 +129,9 @@ module etn_score_reduce
   end
 
   always_ff @(posedge clk) begin
-    pipe_first    <= {pipe_first[Stages-2:0], leaf.slot == '0};
+    for (int b = 0; b < MODEL_BANKS; b++) begin
+      pipe_first[b] <= {pipe_first[b][Stages-2:0], leaf.slot == '0 && leaf.model_bank == 1'(b)};
+    end
     pipe_last     <= {pipe_last[Stages-2:0], leaf.slot == SLOT_W'(SLOTS - 1)};
     pipe_class[0] <= leaf_class;
     for (int k = 1; k < Stages; k++) begin
@@ -138,15 +148,18 @@ module etn_score_reduce
   // ---------------------------------------------------------------------------
   // Saturating class accumulators
   // ---------------------------------------------------------------------------
-  logic               sum_valid;
-  logic               sum_first;
-  logic [CLASS_W-1:0] sum_class;
-  logic [   SumW-1:0] slot_sum;
+  logic                   sum_valid;
+  logic [MODEL_BANKS-1:0] sum_first;
+  logic [    CLASS_W-1:0] sum_class;
+  logic [       SumW-1:0] slot_sum;
 
   assign sum_valid = pipe_valid[Stages-1];
-  assign sum_first = pipe_first[Stages-1];
   assign sum_class = pipe_class[Stages-1];
   assign slot_sum  = g_level[Stages].node;
+
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_first
+    assign sum_first[b] = pipe_first[b][Stages-1];
+  end
 
   for (genvar c = 0; c < MAX_CLASSES; c++) begin : g_class
     if (c < CLASSES) begin : g_used
@@ -156,7 +169,16 @@ module etn_score_reduce
       logic [SCORE_W-1:0] clamped;
       logic               in_range;
 
-      assign start = sum_first ? base[c] : acc;
+      // Slot 0 starts from the base of its bank. The one-hot AND-OR takes
+      // fewer cells than a bank select in front of the slot 0 select.
+      always_comb begin
+        start = '0;
+        for (int b = 0; b < MODEL_BANKS; b++) begin
+          start = start | ({SCORE_W{sum_first[b]}} & base_set[b][c]);
+        end
+        start = start | ({SCORE_W{sum_first == '0}} & acc);
+      end
+
       assign total = {{(TotalW - SCORE_W) {start[SCORE_W-1]}}, start}
           + {{(TotalW - SumW) {slot_sum[SumW-1]}}, slot_sum};
 

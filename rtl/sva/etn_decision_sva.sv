@@ -8,15 +8,21 @@ module etn_decision_sva
     parameter int CLASSES    = DEF_CLASSES,
     parameter int META_IDX_W = 2
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              score_valid,
-    input logic [ TAG_W-1:0] score_tag,
-    input logic              meta_valid,
-    input logic [ TAG_W-1:0] meta_tag,
-    input logic              word_valid,
-    input logic [ TAG_W-1:0] word_tag,
-    input logic [WORD_W-1:0] word
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           score_valid,
+    input logic         [      TAG_W-1:0] score_tag,
+    input logic                           meta_valid,
+    input logic         [      TAG_W-1:0] meta_tag,
+    input logic                           meta_bank,
+    input logic                           meta_model_valid,
+    input logic                           load_we,
+    input img_section_e                   load_section,
+    input logic                           load_bank,
+    input logic         [MODEL_BANKS-1:0] decide_bank,
+    input logic                           word_valid,
+    input logic         [      TAG_W-1:0] word_tag,
+    input logic         [     WORD_W-1:0] word
 );
 
   localparam int MetaSlots = 1 << META_IDX_W;
@@ -44,6 +50,8 @@ module etn_decision_sva
   // ---------------------------------------------------------------------------
   logic [TAG_W-1:0] shadow_tag[MetaSlots];
   logic [MetaSlots-1:0] shadow_valid;
+  logic [MetaSlots-1:0] shadow_bank;
+  logic [MetaSlots-1:0] shadow_model;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -54,7 +62,11 @@ module etn_decision_sva
   end
 
   always_ff @(posedge clk) begin
-    if (meta_valid) shadow_tag[meta_tag[META_IDX_W-1:0]] <= meta_tag;
+    if (meta_valid) begin
+      shadow_tag[meta_tag[META_IDX_W-1:0]]   <= meta_tag;
+      shadow_bank[meta_tag[META_IDX_W-1:0]]  <= meta_bank;
+      shadow_model[meta_tag[META_IDX_W-1:0]] <= meta_model_valid;
+    end
   end
 
   a_labels_kept :
@@ -83,7 +95,35 @@ module etn_decision_sva
 
   a_spare_bits_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      word_valid |-> word[WF_SEQ-1:WF_ORBITERR+1] == '0);
+      word_valid |-> word[WF_SEQ-1:WF_BANK+1] == '0);
+
+  // ---------------------------------------------------------------------------
+  // Model bank of the crossing
+  // ---------------------------------------------------------------------------
+  logic score_bank;
+  logic expected_bank;
+  logic expected_model;
+
+  assign score_bank = shadow_bank[score_tag[META_IDX_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (score_valid) begin
+      expected_bank  <= score_bank;
+      expected_model <= shadow_model[score_tag[META_IDX_W-1:0]];
+    end
+  end
+
+  a_word_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && word_valid |-> word[WF_BANK] == expected_bank && word[WF_MODEL] == expected_model);
+
+  a_decide_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) score_valid |-> decide_bank == MODEL_BANKS'(1) << score_bank);
+
+  // The thresholds of a bank never change in the decision of one of its crossings
+  a_threshold_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_we && load_section == SEC_CONST1 |-> !(score_valid && score_bank == load_bank));
 
   if (CLASSES < MAX_CLASSES) begin : g_unused_classes
     a_unused_classes_zero :
@@ -98,13 +138,19 @@ bind etn_decision etn_decision_sva #(
     .CLASSES   (CLASSES),
     .META_IDX_W(MetaIdxW)
 ) u_etn_decision_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .score_valid(score.valid),
-    .score_tag  (score.tag),
-    .meta_valid (meta.valid),
-    .meta_tag   (meta.tag),
-    .word_valid (word.valid),
-    .word_tag   (word.tag),
-    .word       (word.word)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .score_valid     (score.valid),
+    .score_tag       (score.tag),
+    .meta_valid      (meta.valid),
+    .meta_tag        (meta.tag),
+    .meta_bank       (meta.meta.model_bank),
+    .meta_model_valid(meta.meta.model_valid),
+    .load_we         (load.we),
+    .load_section    (load.section),
+    .load_bank       (load.bank),
+    .decide_bank     (decide_bank),
+    .word_valid      (word.valid),
+    .word_tag        (word.tag),
+    .word            (word.word)
 );

@@ -7,13 +7,17 @@ module etn_score_reduce_sva
 #(
     parameter int ENGINES = DEF_ENGINES
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              leaf_valid,
-    input logic [SLOT_W-1:0] leaf_slot,
-    input logic [ TAG_W-1:0] leaf_tag,
-    input logic              score_valid,
-    input logic [ TAG_W-1:0] score_tag
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      leaf_valid,
+    input logic         [SLOT_W-1:0] leaf_slot,
+    input logic         [ TAG_W-1:0] leaf_tag,
+    input logic                      leaf_bank,
+    input logic                      load_we,
+    input img_section_e              load_section,
+    input logic                      load_bank,
+    input logic                      score_valid,
+    input logic         [ TAG_W-1:0] score_tag
 );
 
   localparam int Latency = SLOTS + add_stages(ENGINES);
@@ -41,11 +45,13 @@ module etn_score_reduce_sva
   logic              prev_valid;
   logic [SLOT_W-1:0] prev_slot;
   logic [ TAG_W-1:0] prev_tag;
+  logic              prev_bank;
 
   always_ff @(posedge clk) begin
     prev_valid <= leaf_valid;
     prev_slot  <= leaf_slot;
     prev_tag   <= leaf_tag;
+    prev_bank  <= leaf_bank;
   end
 
   a_slot_range :
@@ -55,6 +61,10 @@ module etn_score_reduce_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       leaf_valid && leaf_slot != '0 && settled
       |-> prev_valid && prev_slot == leaf_slot - 1'b1 && prev_tag == leaf_tag);
+
+  a_slot_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leaf_valid && leaf_slot != '0 && prev_valid |-> leaf_bank == prev_bank);
 
   a_slot_next :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -90,6 +100,33 @@ module etn_score_reduce_sva
   a_leaf_first_slot :
   assert property (@(posedge clk) disable iff (!rst_n) leaf_valid && !prev_valid |-> leaf_slot == '0);
 
+  // ---------------------------------------------------------------------------
+  // Constants of a bank unchanged while its crossing is summed
+  // ---------------------------------------------------------------------------
+  localparam int Stages = add_stages(ENGINES);
+
+  logic [Stages:0] stage_valid;
+  logic [Stages:0] stage_bank;
+  logic [Stages:0] stage_hit;
+  logic            const_we;
+
+  assign stage_valid[0] = leaf_valid;
+  assign stage_bank[0] = leaf_bank;
+  assign const_we = load_we && (load_section == SEC_CONST0 || load_section == SEC_CONST1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stage_valid[Stages:1] <= '0;
+    else stage_valid[Stages:1] <= stage_valid[Stages-1:0];
+    stage_bank[Stages:1] <= stage_bank[Stages-1:0];
+  end
+
+  for (genvar k = 0; k <= Stages; k++) begin : g_stage
+    assign stage_hit[k] = stage_valid[k] && (stage_bank[k] == load_bank);
+  end
+
+  a_constants_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) const_we |-> stage_hit == '0);
+
   a_score_time :
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> score_valid == start_line[Latency-1]);
 
@@ -102,11 +139,15 @@ endmodule : etn_score_reduce_sva
 bind etn_score_reduce etn_score_reduce_sva #(
     .ENGINES(ENGINES)
 ) u_etn_score_reduce_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .leaf_valid (leaf.valid),
-    .leaf_slot  (leaf.slot),
-    .leaf_tag   (leaf.tag),
-    .score_valid(score.valid),
-    .score_tag  (score.tag)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .leaf_valid  (leaf.valid),
+    .leaf_slot   (leaf.slot),
+    .leaf_tag    (leaf.tag),
+    .leaf_bank   (leaf.model_bank),
+    .load_we     (load.we),
+    .load_section(load.section),
+    .load_bank   (load.bank),
+    .score_valid (score.valid),
+    .score_tag   (score.tag)
 );
