@@ -1032,6 +1032,10 @@ LOAD accepted in cycle w that is neither ignored (section 9.2) nor refused
   last crossing that took the target bank, and s = w when no crossing has
   taken it since reset. STATUS.LOAD_WAIT reads set in cycles w + 1 to s.
 
+A load with invalid parameters (section 9.1) does not wait and ends with
+cause PARAM at the cycles given there. It still clears MODEL_OK and the valid
+bit of its target, and LOAD_WAIT stays clear.
+
 The load's reads begin in cycle s + 1. A LOAD accepted one cycle after a swap
 at the default build waits 41 cycles (T_SCORE - 10). An ABORT accepted while
 the load waits ends it with cause ABORT. With the ABORT accepted in cycle a,
@@ -1043,8 +1047,9 @@ the lanes read in BEATS of every ten cycles. Cut rows of the image therefore
 wait in a queue of 32 rows and are written into the RAMs in the cycles in
 which the lanes do not read them, two of every ten at FEATURES 64. The loader
 issues a read whose words include cut rows only when the queue has room for
-them, so every read beat is still accepted. This slows a load at large
-FEATURES and is not seen at the ports otherwise. At least 311 image words
+every beat of it, so at most 32 cut rows are queued or in flight and every
+read beat is still accepted. This slows a load at large FEATURES or at a long
+read latency, and is not seen at the ports otherwise. At least 311 image words
 follow the last cut row at every build, and the queue drains in at most 160
 cycles, so it is empty when the trailer arrives and the commit timing of
 section 9.1 holds.
@@ -1130,7 +1135,8 @@ pending), DONE (1), TARGET (8, cancelled at the boundary) and ABORT (9,
 cancelled by ABORT). When a SWAP is accepted in a boundary cycle, SWAP_CAUSE
 takes the SWAP's cause rather than the outcome of the boundary.
 
-A LOAD accepted in cycle w while a swap is pending is refused. MODEL_OK reads
+A LOAD accepted in cycle w while a swap is pending is refused, whatever its
+parameters. MODEL_OK reads
 clear from cycle w + 1, and the pending swap and the valid bits are unchanged.
 The load ends as one with invalid parameters does (section 9.1): BUSY and
 DRAIN read set in cycles w + 1 and w + 2, and from cycle w + 3 BUSY clear and

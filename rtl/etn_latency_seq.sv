@@ -24,7 +24,7 @@ module etn_latency_seq
   // last stage holds crossing n in cycle T_RELEASE of crossing n.
   localparam int ShiftPhase = TWord % XingCycles;
   localparam int Stages = 1 + (T_RELEASE - 1 - TWord) / XingCycles;
-  localparam int HeldW = WF_ORBITERR + 1;
+  localparam int HeldW = WF_BANK + 1;
   localparam int PadW = WF_SEQ - HeldW;
 
   // Stage read in phase 9 for the release in the next phase 0
