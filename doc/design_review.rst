@@ -278,3 +278,75 @@ ABORT timing of the loader, and the error counters found the cases below.
      - ``play_irq`` at every swept seed, kept as runs of their own in the
        test list, and the playback interrupt mirror of the testbench in
        every playback run.
+
+5. Review of the second model bank
+==================================
+
+The plan for the second model bank was reviewed before any design work by
+working concrete cases through it. Every finding below was shown with a
+failing case, and the plan was changed as stated.
+
+.. list-table:: Second model bank findings
+   :header-rows: 1
+   :widths: 6 8 30 28 28
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix, or reason for none
+     - Covered by
+   * - L-2
+     - high
+     - Model m1 is active and RUN is cleared. Software reloads m2 with
+       MODEL_BASE, MODEL_LEN and LOAD, polls MODEL_OK and sets RUN. The
+       commit only made the shadow valid and waited for a SWAP that the
+       sequence never writes, so m1 kept deciding with no error.
+     - A commit activates the loaded bank at the next crossing boundary
+       when RUN is clear or the active bank is not valid. Only a commit
+       while RUN is set and a valid bank is active waits for a SWAP
+       (interface specification, sections 12.2 and 12.3).
+     - COVER_L2
+   * - L-3
+     - high
+     - The first load commits and waits up to 10 cycles for its
+       activation. A SWAP written in that gap saw a valid shadow and was
+       taken, and the boundary then made the invalid bank active. One CTRL
+       write of LOAD and SWAP let a swap fire into a bank being loaded.
+     - SWAP is refused while a load runs, while a commit waits for its
+       activation, before lock, with no valid shadow and with LOAD in the
+       same write. An accepted LOAD clears the valid bit of its target at
+       once, and a swap whose target is not valid at the boundary is
+       cancelled (section 12.5).
+     - COVER_L3
+   * - L-4
+     - high
+     - With a swap pending, a LOAD of m3 was refused and nothing cleared
+       MODEL_OK, so the poll read the 1 left by m2 and m2 went live at the
+       boundary. MODEL_OK also stayed 1 while a LOAD waited for the drain
+       after a swap.
+     - MODEL_OK is cleared in the cycle after the LOAD write is accepted,
+       whether the load starts, waits or is refused, and a refused LOAD
+       ends as a failed load with cause SWAP (sections 12.2 and 12.5).
+     - COVER_L4
+   * - L-5
+     - high
+     - A one-port RAM per bank for every table takes the default build to
+       about 62,500 cells against the 60,000 target, through the selects
+       after the RAMs, a second address mux per RAM and the second
+       constants.
+     - Both banks of each cut table share one RAM of twice the depth,
+       written from a queue in the lanes' free read cycles. Node levels
+       whose doubled table fits a register-file macro use one 1R1W macro
+       with the bank as the top address bit. Only the deeper node levels
+       and the leaf table have a RAM per bank and a select.
+     - COVER_L5
+   * - L-6
+     - medium
+     - A SWAP_ORBIT more than 2^31 orbits behind the count compares as the
+       future in 32-bit serial arithmetic, so the swap stays pending and
+       every LOAD is refused.
+     - The specification limits SWAP_ORBIT to less than 2^31 orbits ahead
+       (section 12.4). STATUS.SWAP_PEND shows a pending swap and ABORT
+       cancels it. A wider counter was not added, because the value is
+       written just before SWAP and does not go stale.
+     - COVER_L6
