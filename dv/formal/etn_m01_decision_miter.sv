@@ -23,6 +23,7 @@ module etn_m01_decision_miter
     input logic                                    load_group,
     input logic       [                 ROW_W-1:0] load_row,
     input logic       [                WORD_W-1:0] load_data,
+    input logic                                    load_bank,
     input logic       [MAX_CLASSES*PRESCALE_W-1:0] prescale,
     input logic       [           MAX_CLASSES-1:0] prescale_wr,
     input logic                                    model_ok
@@ -62,6 +63,7 @@ module etn_m01_decision_miter
   assign load.group          = load_group;
   assign load.row            = load_row;
   assign load.data           = load_data;
+  assign load.bank           = load_bank;
   assign csr.prescale        = prescale;
   assign csr.prescale_wr     = prescale_wr;
   assign csr.model_ok        = model_ok;
@@ -121,22 +123,34 @@ module etn_m01_decision_miter
     if (first) begin
       assume (word_first.valid == word_second.valid);
       assume (word_first.word == word_second.word);
-      assume (u_first.ok_run == u_second.ok_run);
-      assume (u_first.u_threshold_gate.en_latched == u_second.u_threshold_gate.en_latched);
+      assume (u_first.decide_bank == u_second.decide_bank);
       assume (u_first.u_word_gate.en_latched == u_second.u_word_gate.en_latched);
     end
-    assert (u_first.ok_run == u_second.ok_run);
-    assert (u_first.u_threshold_gate.en_latched == u_second.u_threshold_gate.en_latched);
+    assert (u_first.decide_bank == u_second.decide_bank);
     assert (u_first.u_word_gate.en_latched == u_second.u_word_gate.en_latched);
+  end
+
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank_check
+    always_comb begin
+      if (first) begin
+        assume (u_first.g_bank[b].u_threshold_gate.en_latched
+            == u_second.g_bank[b].u_threshold_gate.en_latched);
+      end
+      assert (u_first.g_bank[b].u_threshold_gate.en_latched
+          == u_second.g_bank[b].u_threshold_gate.en_latched);
+    end
+
+    for (genvar c = 0; c < CLASSES; c++) begin : g_class
+      always_comb begin
+        if (first) assume (u_first.g_bank[b].threshold[c] == u_second.g_bank[b].threshold[c]);
+        assert (u_first.g_bank[b].threshold[c] == u_second.g_bank[b].threshold[c]);
+      end
+    end
   end
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_check
     always_comb begin
-      if (first) begin
-        assume (u_first.threshold[c] == u_second.threshold[c]);
-        assume (u_first.g_class[c].g_used.count == u_second.g_class[c].g_used.count);
-      end
-      assert (u_first.threshold[c] == u_second.threshold[c]);
+      if (first) assume (u_first.g_class[c].g_used.count == u_second.g_class[c].g_used.count);
       assert (u_first.g_class[c].g_used.count == u_second.g_class[c].g_used.count);
     end
   end

@@ -13,12 +13,14 @@ module etn_m01_reduce_miter
     input logic [            SLOT_W-1:0] leaf_slot,
     input logic [             TAG_W-1:0] leaf_tag,
     input logic [MAX_ENGINES*LEAF_W-1:0] leaves,
+    input logic                          leaf_bank,
     input logic                          load_we,
     input logic [                   2:0] load_section,
     input logic [                   2:0] load_index,
     input logic                          load_group,
     input logic [             ROW_W-1:0] load_row,
-    input logic [            WORD_W-1:0] load_data
+    input logic [            WORD_W-1:0] load_data,
+    input logic                          load_bank
 );
 
   localparam int Stages = add_stages(ENGINES);
@@ -36,16 +38,18 @@ module etn_m01_reduce_miter
   etn_score_if score_original ();
   etn_score_if score_mutant ();
 
-  assign leaf.valid   = leaf_valid;
-  assign leaf.slot    = leaf_slot;
-  assign leaf.tag     = leaf_tag;
-  assign leaf.leaves  = leaves[ENGINES*LEAF_W-1:0];
-  assign load.we      = load_we;
-  assign load.section = img_section_e'(load_section);
-  assign load.index   = load_index;
-  assign load.group   = load_group;
-  assign load.row     = load_row;
-  assign load.data    = load_data;
+  assign leaf.valid      = leaf_valid;
+  assign leaf.slot       = leaf_slot;
+  assign leaf.tag        = leaf_tag;
+  assign leaf.leaves     = leaves[ENGINES*LEAF_W-1:0];
+  assign leaf.model_bank = leaf_bank;
+  assign load.we         = load_we;
+  assign load.section    = img_section_e'(load_section);
+  assign load.index      = load_index;
+  assign load.group      = load_group;
+  assign load.row        = load_row;
+  assign load.data       = load_data;
+  assign load.bank       = load_bank;
 
   etn_score_reduce #(
       .ENGINES(ENGINES),
@@ -77,12 +81,14 @@ module etn_m01_reduce_miter
   logic              last_rst_n;
   logic              last_valid;
   logic [SLOT_W-1:0] last_slot;
+  logic              last_bank;
 
   always_ff @(posedge clk) begin
     first      <= 1'b0;
     last_rst_n <= rst_n;
     last_valid <= leaf_valid;
     last_slot  <= leaf_slot;
+    last_bank  <= leaf_bank;
   end
 
   always_comb begin
@@ -112,30 +118,56 @@ module etn_m01_reduce_miter
   // ---------------------------------------------------------------------------
   // Same power-up state
   // ---------------------------------------------------------------------------
+  logic [Stages-1:0] first_original[MODEL_BANKS];
+  logic [Stages-1:0] first_mutant  [MODEL_BANKS];
+  logic [Stages-1:0] any_first;
+
+  always_comb begin
+    any_first = '0;
+    for (int b = 0; b < MODEL_BANKS; b++) begin
+      any_first = any_first | first_original[b];
+    end
+  end
+
   always_comb begin
     if (first) begin
       assume (score_original.valid == score_mutant.valid);
       assume (u_original.pipe_valid == u_mutant.pipe_valid);
-      assume (u_original.pipe_first == u_mutant.pipe_first);
       assume (u_original.pipe_last == u_mutant.pipe_last);
       assume (u_original.crossing_tag == u_mutant.crossing_tag);
-      assume (u_original.u_base_gate.en_latched == u_mutant.u_base_gate.en_latched);
-      assume (u_original.u_map_gate.en_latched == u_mutant.u_map_gate.en_latched);
+    end
+  end
+
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank_init
+    assign first_original[b] = u_original.pipe_first[b];
+    assign first_mutant[b]   = u_mutant.pipe_first[b];
+
+    always_comb begin
+      if (first) begin
+        assume (first_original[b] == first_mutant[b]);
+        assume (u_original.g_bank[b].u_base_gate.en_latched
+            == u_mutant.g_bank[b].u_base_gate.en_latched);
+        assume (u_original.g_bank[b].u_map_gate.en_latched
+            == u_mutant.g_bank[b].u_map_gate.en_latched);
+      end
+    end
+
+    for (genvar c = 0; c < CLASSES; c++) begin : g_class
+      always_comb begin
+        if (first) assume (u_original.g_bank[b].base[c] == u_mutant.g_bank[b].base[c]);
+      end
+    end
+
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      always_comb begin
+        if (first) assume (u_original.g_bank[b].slot_class[s] == u_mutant.g_bank[b].slot_class[s]);
+      end
     end
   end
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_init
     always_comb begin
-      if (first) begin
-        assume (u_original.base[c] == u_mutant.base[c]);
-        assume (u_original.g_class[c].g_used.acc == u_mutant.g_class[c].g_used.acc);
-      end
-    end
-  end
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_init
-    always_comb begin
-      if (first) assume (u_original.slot_class[s] == u_mutant.slot_class[s]);
+      if (first) assume (u_original.g_class[c].g_used.acc == u_mutant.g_class[c].g_used.acc);
     end
   end
 
@@ -153,32 +185,45 @@ module etn_m01_reduce_miter
   // ---------------------------------------------------------------------------
   // Every register outside the accumulators has the same next state in both
   // copies. An accumulator may differ only until the slot 0 update that
-  // follows the first valid stage, which restarts every class from its base.
+  // follows the first valid stage, which restarts every class from the base
+  // of its bank.
   always_comb begin
     assert (u_original.pipe_valid == u_mutant.pipe_valid);
-    assert (u_original.pipe_first == u_mutant.pipe_first);
     assert (u_original.pipe_last == u_mutant.pipe_last);
     assert (u_original.crossing_tag == u_mutant.crossing_tag);
-    assert (u_original.u_base_gate.en_latched == u_mutant.u_base_gate.en_latched);
-    assert (u_original.u_map_gate.en_latched == u_mutant.u_map_gate.en_latched);
     if (!first) begin
       assert (u_original.pipe_valid[0] == (last_rst_n && last_valid));
-      assert (u_original.pipe_first[0] == (last_slot == '0));
       assert (u_original.pipe_last[0] == (last_slot == LastSlot));
+    end
+  end
+
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank_check
+    always_comb begin
+      assert (first_original[b] == first_mutant[b]);
+      assert (u_original.g_bank[b].u_base_gate.en_latched
+          == u_mutant.g_bank[b].u_base_gate.en_latched);
+      assert (u_original.g_bank[b].u_map_gate.en_latched
+          == u_mutant.g_bank[b].u_map_gate.en_latched);
+      if (!first) assert (first_original[b][0] == (last_slot == '0 && last_bank == 1'(b)));
+    end
+
+    for (genvar c = 0; c < CLASSES; c++) begin : g_class
+      always_comb begin
+        assert (u_original.g_bank[b].base[c] == u_mutant.g_bank[b].base[c]);
+      end
+    end
+
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      always_comb begin
+        assert (u_original.g_bank[b].slot_class[s] == u_mutant.g_bank[b].slot_class[s]);
+      end
     end
   end
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_check
     always_comb begin
-      assert (u_original.base[c] == u_mutant.base[c]);
       assert (u_original.g_class[c].g_used.acc == u_mutant.g_class[c].g_used.acc
-          || !u_original.pipe_valid[Stages-1] || u_original.pipe_first[Stages-1]);
-    end
-  end
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
-    always_comb begin
-      assert (u_original.slot_class[s] == u_mutant.slot_class[s]);
+          || !u_original.pipe_valid[Stages-1] || any_first[Stages-1]);
     end
   end
 
@@ -190,17 +235,16 @@ module etn_m01_reduce_miter
   end
 
   // The valid stages fill from index 0 without gaps, and the stage behind
-  // the first valid one holds an idle slot 0.
+  // the first valid one holds an idle slot 0 of either bank.
   for (genvar k = 0; k + 1 < Stages; k++) begin : g_fill_check
     always_comb begin
       if (!first) begin
         assert (!u_original.pipe_valid[k+1] || u_original.pipe_valid[k]);
         assert (!u_original.pipe_valid[k] || u_original.pipe_valid[k+1]
-            || (u_original.pipe_first[k] && !u_original.pipe_last[k+1]));
+            || (any_first[k] && !u_original.pipe_last[k+1]));
       end
     end
   end
-
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
