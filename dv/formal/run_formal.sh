@@ -5,13 +5,13 @@
 #
 # Usage: dv/formal/run_formal.sh [OUTDIR] [PROOF ...]
 # OUTDIR defaults to build/formal. Every task of dv/formal/latency.sby,
-# tree_path.sby, spy_frame*.sby, axi_port*.sby and play_buffer*.sby runs
-# unless proofs are named (file:task or m01). The m01 proof runs only when
-# named, because make mutants runs it as the check of its row. FORMAL_JOBS
-# (4) limits the solver runs at once, FORMAL_TIMEOUT (2700) the seconds of
-# each proof and FORMAL_M01_TIMEOUT (1800) those of the m01 group. One line
-# is printed per proof, and the exit status is 0 only when every proof
-# passed.
+# tree_path.sby, bank.sby, spy_frame*.sby, axi_port*.sby and
+# play_buffer*.sby runs unless proofs are named (file:task or m01). The m01
+# proof runs only when named, because make mutants runs it as the check of
+# its row. FORMAL_JOBS (4) limits the solver runs at once, FORMAL_TIMEOUT
+# (2700) the seconds of each proof and FORMAL_M01_TIMEOUT (1800) those of the
+# m01 group. One line is printed per proof, and the exit status is 0 only
+# when every proof passed.
 
 set -uo pipefail
 
@@ -42,8 +42,8 @@ out=$(cd "$out" && pwd)
 # -----------------------------------------------------------------------------
 proofs=()
 shopt -s nullglob
-for file in dv/formal/latency.sby dv/formal/tree_path.sby dv/formal/spy_frame*.sby \
-  dv/formal/axi_port*.sby dv/formal/play_buffer*.sby; do
+for file in dv/formal/latency.sby dv/formal/tree_path.sby dv/formal/bank.sby \
+  dv/formal/spy_frame*.sby dv/formal/axi_port*.sby dv/formal/play_buffer*.sby; do
   name=$(basename "$file" .sby)
   if ! mapfile -t tasks < <(sby --dumptasks "$file"); then
     echo "run_formal.sh: cannot read the tasks of $file"
