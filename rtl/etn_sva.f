@@ -1,4 +1,5 @@
 rtl/sva/etn_axi_port_sva.sv
+rtl/sva/etn_bank_owner_sva.sv
 rtl/sva/etn_bin_bank_sva.sv
 rtl/sva/etn_bin_lane_sva.sv
 rtl/sva/etn_binning_sva.sv

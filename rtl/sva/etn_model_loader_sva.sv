@@ -353,7 +353,8 @@ module etn_model_loader_sva
       reads_on |-> active != load_bank && !activating && !reading[load_bank]);
 
   a_shadow_write :
-  assert property (@(posedge clk) disable iff (!rst_n) we |-> !reading[load_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      we |-> !reading[load_bank] && active != load_bank);
 
   // ---------------------------------------------------------------------------
   // Wait for the target bank
