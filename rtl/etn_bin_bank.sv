@@ -67,6 +67,7 @@ module etn_bin_bank
   logic                  wr_last;
   bank_hot_t             bank_valid;
   logic      [TAG_W-1:0] bank_tag   [Banks];
+  bank_hot_t             bank_model;
   logic      [WaitW-1:0] start_wait;
   logic                  start_now;
 
@@ -86,9 +87,13 @@ module etn_bin_bank
     end
   end
 
+  // Tag and model bank of the crossing held in each bank
   for (genvar b = 0; b < Banks; b++) begin : g_tag
     always_ff @(posedge clk) begin
-      if (bank_last[b]) bank_tag[b] <= bin_wr.tag;
+      if (bank_last[b]) begin
+        bank_tag[b]   <= bin_wr.tag;
+        bank_model[b] <= bin_wr.model_bank;
+      end
     end
   end
 
@@ -149,9 +154,19 @@ module etn_bin_bank
     end
   end
 
-  // Leaf tag, read one cycle ahead of the leaf port
+  // Model bank of each stage, by the same bank select
+  logic           start_model;
+  logic [DEPTH:0] stage_model;
+
+  always_comb begin
+    start_model = |(start_bank & bank_model);
+    for (int s = 0; s <= DEPTH; s++) stage_model[s] = |(stage_bank[s] & bank_model);
+  end
+
+  // Leaf tag and model bank, read one cycle ahead of the leaf port
   logic [TAG_W-1:0] leaf_tag;
   logic [TAG_W-1:0] leaf_tag_read;
+  logic             leaf_model;
 
   always_comb begin
     leaf_tag_read = '0;
@@ -161,7 +176,8 @@ module etn_bin_bank
   end
 
   always_ff @(posedge clk) begin
-    leaf_tag <= leaf_tag_read;
+    leaf_tag   <= leaf_tag_read;
+    leaf_model <= stage_model[DEPTH];
   end
 
   assign bank.start_valid = start_valid;
@@ -172,9 +188,8 @@ module etn_bin_bank
   assign bank.leaf_slot   = stage_slot[DEPTH+1];
   assign bank.leaf_tag    = leaf_tag;
 
-  // Interface skeleton of the second model bank
-  assign bank.start_model_bank = 1'b0;
-  assign bank.level_model_bank = '0;
-  assign bank.leaf_model_bank  = 1'b0;
+  assign bank.start_model_bank = start_model;
+  assign bank.level_model_bank = stage_model[DEPTH-1:0];
+  assign bank.leaf_model_bank  = leaf_model;
 
 endmodule : etn_bin_bank

@@ -47,16 +47,19 @@ module etn_engine
     logic              read;
     logic [SLOT_W-1:0] slot;
     logic [ PathW-1:0] path;
+    logic              read_bank;
     logic [       l:0] path_next;
 
     if (l == 0) begin : g_root
-      assign read = bank.start_valid;
-      assign slot = bank.start_slot;
-      assign path = 1'b0;
+      assign read      = bank.start_valid;
+      assign slot      = bank.start_slot;
+      assign path      = 1'b0;
+      assign read_bank = bank.start_model_bank;
     end else begin : g_inner
-      assign read = bank.level_valid[l-1];
-      assign slot = bank.level_slot[l-1];
-      assign path = g_level[l-1].path_next;
+      assign read      = bank.level_valid[l-1];
+      assign slot      = bank.level_slot[l-1];
+      assign path      = g_level[l-1].path_next;
+      assign read_bank = bank.level_model_bank[l-1];
     end
 
     etn_tree_level #(
@@ -67,9 +70,11 @@ module etn_engine
         .read      (read),
         .slot      (slot),
         .path      (path),
+        .read_bank (read_bank),
         .bin_values(bank.level_bins[l]),
         .path_next (path_next),
         .load_we   (node_we[l]),
+        .load_bank (load.bank),
         .load_row  (load.row[SLOT_W+l-1:0]),
         .load_data (node_data)
     );
@@ -78,26 +83,44 @@ module etn_engine
   // ---------------------------------------------------------------------------
   // Leaf table
   // ---------------------------------------------------------------------------
-  logic [LeafAddrW-1:0] leaf_addr;
-  logic [   LEAF_W-1:0] leaf_rdata;
+  // Read in the compare cycle of the last level, one RAM per bank
+  logic                               leaf_read;
+  logic                               leaf_read_bank;
+  logic                               leaf_bank;
+  logic [  LeafAddrW-1:0]             leaf_read_addr;
+  logic [MODEL_BANKS-1:0][LEAF_W-1:0] leaf_rdata;
 
-  assign leaf_addr = leaf_we ? load.row[LeafAddrW-1:0]
-                             : {bank.level_slot[DEPTH-1], g_level[DEPTH-1].path_next};
+  assign leaf_read      = bank.level_valid[DEPTH-1];
+  assign leaf_read_bank = bank.level_model_bank[DEPTH-1];
+  assign leaf_read_addr = {bank.level_slot[DEPTH-1], g_level[DEPTH-1].path_next};
 
-  etn_ram_sp #(
-      .WORDS(SLOTS << DEPTH),
-      .WIDTH(LEAF_W)
-  ) u_leaves (
-      .clk  (clk),
-      .ce   (bank.level_valid[DEPTH-1] || leaf_we),
-      .we   (leaf_we),
-      .addr (leaf_addr),
-      .wdata(leaf_data),
-      .rdata(leaf_rdata)
-  );
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_leaf_bank
+    localparam logic Bank = 1'(b);
+
+    logic                 bank_we;
+    logic                 bank_read;
+    logic [LeafAddrW-1:0] leaf_addr;
+
+    assign bank_we   = leaf_we && (load.bank == Bank);
+    assign bank_read = leaf_read && (leaf_read_bank == Bank);
+    assign leaf_addr = bank_we ? load.row[LeafAddrW-1:0] : leaf_read_addr;
+
+    etn_ram_sp #(
+        .WORDS(SLOTS << DEPTH),
+        .WIDTH(LEAF_W)
+    ) u_leaves (
+        .clk  (clk),
+        .ce   (bank_read || bank_we),
+        .we   (bank_we),
+        .addr (leaf_addr),
+        .wdata(leaf_data),
+        .rdata(leaf_rdata[b])
+    );
+  end
 
   always_ff @(posedge clk) begin
-    leaf <= leaf_rdata;
+    leaf_bank <= leaf_read_bank;
+    leaf      <= leaf_bank ? leaf_rdata[1] : leaf_rdata[0];
   end
 
 endmodule : etn_engine

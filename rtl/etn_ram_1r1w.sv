@@ -23,6 +23,10 @@ module etn_ram_1r1w #(
   localparam int KindDepth[Kinds] = '{32, 64, 128};
   localparam int KindWidth[Kinds] = '{46, 64, 64};
 
+  // A macro that holds the whole depth comes first, to avoid a read mux in
+  // standard cells, then the fewest macro bits, then the fewest macros. The
+  // penalty for tiling is flat, so a buffer deeper than every macro is still
+  // shaped by its bit count.
   function automatic int pick_kind();
     longint best_cost;
     int     best;
@@ -32,9 +36,10 @@ module etn_ram_1r1w #(
       longint dt;
       longint wt;
       longint cost;
-      dt   = (longint'(WORDS) + longint'(KindDepth[k]) - 1) / longint'(KindDepth[k]);
-      wt   = (longint'(WIDTH) + longint'(KindWidth[k]) - 1) / longint'(KindWidth[k]);
-      cost = dt * wt * longint'(KindDepth[k]) * longint'(KindWidth[k]) * 64 + dt * wt;
+      dt = (longint'(WORDS) + longint'(KindDepth[k]) - 1) / longint'(KindDepth[k]);
+      wt = (longint'(WIDTH) + longint'(KindWidth[k]) - 1) / longint'(KindWidth[k]);
+      cost = ((dt > 1) ? (longint'(1) << 40) : 0)
+           + dt * wt * longint'(KindDepth[k]) * longint'(KindWidth[k]) * 64 + dt * wt;
       if (best_cost < 0 || cost < best_cost) begin
         best_cost = cost;
         best      = k;

@@ -12,4 +12,5 @@ rtl/sva/etn_playback_sva.sv
 rtl/sva/etn_regs_sva.sv
 rtl/sva/etn_score_reduce_sva.sv
 rtl/sva/etn_spy_sva.sv
+rtl/sva/etn_tree_level_sva.sv
 rtl/sva/etn_write_pairing.sv

@@ -19,6 +19,7 @@ module etn_tree_level
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [ PathW-1:0] path,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic              read_bank,
 
     // compare cycle
     input  logic [FEATURES*BIN_W-1:0] bin_values,
@@ -26,18 +27,18 @@ module etn_tree_level
 
     // table writes
     input logic              load_we,
+    input logic              load_bank,
     input logic [ AddrW-1:0] load_row,
     input logic [NODE_W-1:0] load_data
 );
 
   logic [ AddrW-1:0] read_addr;
-  logic [ AddrW-1:0] ram_addr;
   logic [NODE_W-1:0] node;
   logic [ BIN_W-1:0] bin;
   logic              branch;
 
   // ---------------------------------------------------------------------------
-  // Node table
+  // Read address
   // ---------------------------------------------------------------------------
   if (LEVEL > 0) begin : g_path
     logic [LEVEL-1:0] path_q;
@@ -53,20 +54,62 @@ module etn_tree_level
     assign path_next = branch;
   end
 
-  // A table write takes the port, and a read in the same cycle is lost
-  assign ram_addr = load_we ? load_row : read_addr;
+  // ---------------------------------------------------------------------------
+  // Node table
+  // ---------------------------------------------------------------------------
+  if (node_in_regfile(LEVEL)) begin : g_regfile
+    // Both banks in one macro, the bank as the top address bit
+    etn_ram_1r1w #(
+        .WORDS(MODEL_BANKS << AddrW),
+        .WIDTH(NODE_W)
+    ) u_nodes (
+        .clk  (clk),
+        .we   (load_we),
+        .waddr({load_bank, load_row}),
+        .wdata(load_data),
+        .re   (read),
+        .raddr({read_bank, read_addr}),
+        .rdata(node)
+    );
+  end else begin : g_banks
+    logic [MODEL_BANKS-1:0][NODE_W-1:0] bank_node;
+    logic                               compare_bank;
 
-  etn_ram_sp #(
-      .WORDS(SLOTS << LEVEL),
-      .WIDTH(NODE_W)
-  ) u_nodes (
-      .clk  (clk),
-      .ce   (read || load_we),
-      .we   (load_we),
-      .addr (ram_addr),
-      .wdata(load_data),
-      .rdata(node)
-  );
+    for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
+      localparam logic Bank = 1'(b);
+
+      logic             bank_we;
+      logic             bank_read;
+      logic [AddrW-1:0] ram_addr;
+
+      assign bank_we   = load_we && (load_bank == Bank);
+      assign bank_read = read && (read_bank == Bank);
+
+      // A table write takes the port, and a read of this bank in the same
+      // cycle is lost
+      assign ram_addr  = bank_we ? load_row : read_addr;
+
+      etn_ram_sp #(
+          .WORDS(SLOTS << LEVEL),
+          .WIDTH(NODE_W)
+      ) u_nodes (
+          .clk  (clk),
+          .ce   (bank_read || bank_we),
+          .we   (bank_we),
+          .addr (ram_addr),
+          .wdata(load_data),
+          .rdata(bank_node[b])
+      );
+    end
+
+    // The select takes its bank from a local flop rather than from the level
+    // stage, so that it settles before the RAM data on the level path.
+    always_ff @(posedge clk) begin
+      compare_bank <= read_bank;
+    end
+
+    assign node = compare_bank ? bank_node[1] : bank_node[0];
+  end
 
   // ---------------------------------------------------------------------------
   // Compare

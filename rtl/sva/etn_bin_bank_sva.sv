@@ -18,6 +18,7 @@ module etn_bin_bank_sva
     input logic [BEAT_W-1:0]            bin_beat,
     input logic [BANK_W-1:0]            bin_bank,
     input logic [ TAG_W-1:0]            bin_tag,
+    input logic                         bin_model_bank,
     input logic [ Banks-1:0][Beats-1:0] beat_we,
     input logic [ Banks-1:0]            bank_last,
 
@@ -26,16 +27,19 @@ module etn_bin_bank_sva
     input logic              start_valid,
     input logic [SLOT_W-1:0] start_slot,
     input logic [ Banks-1:0] start_bank,
+    input logic              start_model,
 
     // level stages
     input logic [DEPTH+1:0]             stage_valid,
     input logic [DEPTH+1:0][SLOT_W-1:0] stage_slot,
     input logic [  DEPTH:0][ Banks-1:0] stage_bank,
+    input logic [DEPTH-1:0]             level_model,
 
     // leaf port
     input logic              leaf_valid,
     input logic [SLOT_W-1:0] leaf_slot,
-    input logic [ TAG_W-1:0] leaf_tag
+    input logic [ TAG_W-1:0] leaf_tag,
+    input logic              leaf_model
 );
 
   localparam int StartDelay = T_E0 - T_BIN - Beats + 1;
@@ -48,20 +52,24 @@ module etn_bin_bank_sva
   logic [BEAT_W-1:0] prev_beat;
   logic [BANK_W-1:0] prev_bank;
   logic [ TAG_W-1:0] prev_tag;
+  logic              prev_model_bank;
 
   assign last_write = bin_valid && (bin_beat == LastBeat);
 
   logic [SLOT_W-1:0]            prev_slot;
   logic [ Banks-1:0]            prev_start_bank;
   logic [ DEPTH-1:0][Banks-1:0] prev_stage_bank;
+  logic [ DEPTH-1:0]            prev_stage_model;
 
   always_ff @(posedge clk) begin
-    prev_slot       <= start_slot;
-    prev_start_bank <= start_bank;
-    prev_stage_bank <= stage_bank[DEPTH-1:0];
-    prev_beat       <= bin_beat;
-    prev_bank       <= bin_bank;
-    prev_tag        <= bin_tag;
+    prev_slot        <= start_slot;
+    prev_start_bank  <= start_bank;
+    prev_stage_bank  <= stage_bank[DEPTH-1:0];
+    prev_beat        <= bin_beat;
+    prev_bank        <= bin_bank;
+    prev_tag         <= bin_tag;
+    prev_model_bank  <= bin_model_bank;
+    prev_stage_model <= {level_model[DEPTH-2:0], start_model};
   end
 
   // Single-cycle history checks start one cycle after reset
@@ -76,6 +84,7 @@ module etn_bin_bank_sva
   logic [LeafStages-1:0][SLOT_W-1:0] slot_pipe;
   logic [ LeafDelay-1:0]             write_pipe;
   logic [ LeafDelay-1:0][ TAG_W-1:0] tag_pipe;
+  logic [ LeafDelay-1:0]             model_pipe;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -90,6 +99,7 @@ module etn_bin_bank_sva
   always_ff @(posedge clk) begin
     slot_pipe[0] <= start_slot;
     tag_pipe[0]  <= bin_tag;
+    model_pipe   <= {model_pipe[LeafDelay-2:0], bin_model_bank};
     for (int s = 1; s < LeafStages; s++) slot_pipe[s] <= slot_pipe[s-1];
     for (int s = 1; s < LeafDelay; s++) tag_pipe[s] <= tag_pipe[s-1];
   end
@@ -107,7 +117,7 @@ module etn_bin_bank_sva
 
   a_beat_order :
   assert property (bin_valid && !last_write |=> bin_valid && bin_beat == prev_beat + 1'b1
-      && bin_bank == prev_bank && bin_tag == prev_tag);
+      && bin_bank == prev_bank && bin_tag == prev_tag && bin_model_bank == prev_model_bank);
 
   // ---------------------------------------------------------------------------
   // Bank state
@@ -171,6 +181,29 @@ module etn_bin_bank_sva
   end
 
   // ---------------------------------------------------------------------------
+  // Model bank of each stage
+  // ---------------------------------------------------------------------------
+  // The bit comes from the last beat write of the crossing and stays with its
+  // ten slots through every stage.
+  a_model_start :
+  assert property (start_valid && start_slot == '0 |-> write_pipe[StartDelay-1]
+      && start_model == model_pipe[StartDelay-1]);
+
+  a_model_start_held :
+  assert property (settled && start_valid && start_slot != '0 |-> $stable(start_model));
+
+  for (genvar l = 0; l < DEPTH; l++) begin : g_stage_model
+    a_model_stage :
+    assert property (settled && stage_valid[l] |-> level_model[l] == prev_stage_model[l]);
+
+    a_model_stage_held :
+    assert property (settled && stage_valid[l] && stage_slot[l] != '0 |-> $stable(level_model[l]));
+  end
+
+  a_model_leaf_held :
+  assert property (settled && leaf_valid && leaf_slot != '0 |-> $stable(leaf_model));
+
+  // ---------------------------------------------------------------------------
   // Leaf port
   // ---------------------------------------------------------------------------
   a_leaf_follows_start :
@@ -179,7 +212,7 @@ module etn_bin_bank_sva
 
   a_leaf_after_write :
   assert property (leaf_valid && leaf_slot == '0 |-> write_pipe[LeafDelay-1]
-      && leaf_tag == tag_pipe[LeafDelay-1]);
+      && leaf_tag == tag_pipe[LeafDelay-1] && leaf_model == model_pipe[LeafDelay-1]);
 
   a_leaf_tag_held :
   assert property (settled && leaf_valid && leaf_slot != '0 |-> $stable(leaf_tag));
@@ -190,22 +223,26 @@ bind etn_bin_bank etn_bin_bank_sva #(
     .FEATURES(FEATURES),
     .DEPTH   (DEPTH)
 ) u_etn_bin_bank_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .bin_valid  (bin_wr.valid),
-    .bin_beat   (bin_wr.beat),
-    .bin_bank   (bin_wr.bank),
-    .bin_tag    (bin_wr.tag),
-    .beat_we    (beat_we),
-    .bank_last  (bank_last),
-    .bank_valid (bank_valid),
-    .start_valid(start_valid),
-    .start_slot (start_slot),
-    .start_bank (start_bank),
-    .stage_valid(stage_valid),
-    .stage_slot (stage_slot),
-    .stage_bank (stage_bank),
-    .leaf_valid (bank.leaf_valid),
-    .leaf_slot  (bank.leaf_slot),
-    .leaf_tag   (bank.leaf_tag)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .bin_valid     (bin_wr.valid),
+    .bin_beat      (bin_wr.beat),
+    .bin_bank      (bin_wr.bank),
+    .bin_tag       (bin_wr.tag),
+    .bin_model_bank(bin_wr.model_bank),
+    .beat_we       (beat_we),
+    .bank_last     (bank_last),
+    .bank_valid    (bank_valid),
+    .start_valid   (start_valid),
+    .start_slot    (start_slot),
+    .start_bank    (start_bank),
+    .start_model   (bank.start_model_bank),
+    .stage_valid   (stage_valid),
+    .stage_slot    (stage_slot),
+    .stage_bank    (stage_bank),
+    .level_model   (bank.level_model_bank),
+    .leaf_valid    (bank.leaf_valid),
+    .leaf_slot     (bank.leaf_slot),
+    .leaf_tag      (bank.leaf_tag),
+    .leaf_model    (bank.leaf_model_bank)
 );

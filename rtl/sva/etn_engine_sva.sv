@@ -13,12 +13,14 @@ module etn_engine_sva
     input logic [DEPTH-1:0] node_we,
     input logic             leaf_we,
     input logic [ROW_W-1:0] load_row,
+    input logic             load_bank,
 
     // reads
     input logic                          start_valid,
     input logic [SLOT_W-1:0]             start_slot,
     input logic [ DEPTH-1:0]             level_valid,
-    input logic [ DEPTH-1:0][SLOT_W-1:0] level_slot
+    input logic [ DEPTH-1:0][SLOT_W-1:0] level_slot,
+    input logic [ DEPTH-1:0]             level_model_bank
 );
 
   localparam logic [SLOT_W-1:0] LastSlot = SLOT_W'(SLOTS - 1);
@@ -57,6 +59,10 @@ module etn_engine_sva
   a_leaf_row :
   assert property (leaf_we |-> load_row < LeafRows);
 
+  // The loader writes only a bank that no crossing in flight reads
+  a_leaf_write_other_bank :
+  assert property (leaf_we && level_valid[DEPTH-1] |-> load_bank != level_model_bank[DEPTH-1]);
+
   // ---------------------------------------------------------------------------
   // Reads
   // ---------------------------------------------------------------------------
@@ -73,12 +79,14 @@ endmodule : etn_engine_sva
 bind etn_engine etn_engine_sva #(
     .DEPTH(DEPTH)
 ) u_etn_engine_sva (
-    .clk        (clk),
-    .node_we    (node_we),
-    .leaf_we    (leaf_we),
-    .load_row   (load.row),
-    .start_valid(bank.start_valid),
-    .start_slot (bank.start_slot),
-    .level_valid(bank.level_valid),
-    .level_slot (bank.level_slot)
+    .clk             (clk),
+    .node_we         (node_we),
+    .leaf_we         (leaf_we),
+    .load_row        (load.row),
+    .load_bank       (load.bank),
+    .start_valid     (bank.start_valid),
+    .start_slot      (bank.start_slot),
+    .level_valid     (bank.level_valid),
+    .level_slot      (bank.level_slot),
+    .level_model_bank(bank.level_model_bank)
 );

@@ -14,6 +14,9 @@ module etn_engine_tb;
   localparam int NodeRows = SLOTS << (DEPTH - 1);
   localparam int LeafRows = SLOTS << DEPTH;
   localparam int TagBase = 250;
+  localparam int Stages = DEPTH + 1;
+  localparam int FirstRead = T_E0 - 1;
+  localparam int LastRead = T_E0 + DEPTH + SLOTS - 2;
 
   typedef logic [FEATURES*BIN_W-1:0] event_bins_t;
 
@@ -69,37 +72,58 @@ module etn_engine_tb;
   // ---------------------------------------------------------------------------
   // Model tables and stimulus schedule
   // ---------------------------------------------------------------------------
-  logic         [        NODE_W-1:0] node_table     [Engines][   DEPTH] [NodeRows];
-  logic         [        LEAF_W-1:0] leaf_table     [Engines][LeafRows];
+  typedef struct packed {
+    logic              we;
+    img_section_e      section;
+    logic [2:0]        index;
+    logic              group;
+    logic [ROW_W-1:0]  row;
+    logic [WORD_W-1:0] data;
+  } load_row_t;
+
+  // one model in each bank
+  logic        [        NODE_W-1:0] node_table     [MODEL_BANKS] [Engines][   DEPTH] [NodeRows];
+  logic        [        LEAF_W-1:0] leaf_table     [MODEL_BANKS] [Engines][LeafRows];
 
   // bin writes and table writes, by the cycle they are driven in
-  logic                              bin_valid_at   [int];
-  logic         [        BEAT_W-1:0] bin_beat_at    [int];
-  logic         [        BANK_W-1:0] bin_bank_at    [int];
-  logic         [         TAG_W-1:0] bin_tag_at     [int];
-  logic         [   LANES*BIN_W-1:0] bin_values_at  [int];
-  logic                              load_we_at     [int];
-  img_section_e                      load_section_at[int];
-  logic         [               2:0] load_index_at  [int];
-  logic                              load_group_at  [int];
-  logic         [         ROW_W-1:0] load_row_at    [int];
-  logic         [        WORD_W-1:0] load_data_at   [int];
-  int                                reset_at       [int];
+  logic                             bin_valid_at   [int];
+  logic        [        BEAT_W-1:0] bin_beat_at    [int];
+  logic        [        BANK_W-1:0] bin_bank_at    [int];
+  logic        [         TAG_W-1:0] bin_tag_at     [int];
+  logic        [   LANES*BIN_W-1:0] bin_values_at  [int];
+  logic                             bin_model_at   [int];
+  load_row_t                        load_at        [int];
+  logic                             load_bank_at   [int];
+  int                               reset_at       [int];
+
+  // rows of the load being built
+  load_row_t                        load_rows      [          $];
 
   // expected leaf port, by cycle
-  logic         [        SLOT_W-1:0] expect_slot    [int];
-  logic         [         TAG_W-1:0] expect_tag     [int];
-  logic         [Engines*LEAF_W-1:0] expect_leaves  [int];
-  event_bins_t                       expect_bins    [int];
+  logic        [        SLOT_W-1:0] expect_slot    [int];
+  logic        [         TAG_W-1:0] expect_tag     [int];
+  logic        [Engines*LEAF_W-1:0] expect_leaves  [int];
+  logic                             expect_model   [int];
+  event_bins_t                      expect_bins    [int];
 
-  int                                ties = 0;
-  int                                pads = 0;
-  int                                high_index = 0;
-  int                                lefts = 0;
-  int                                rights = 0;
-  int                                errors = 0;
-  int                                checked = 0;
-  int                                last_cycle = 0;
+  // expected model bank of the start stage (0) and level l (l + 1), by
+  // cycle * Stages + stage
+  logic                             expect_stage   [int];
+
+  // evaluated crossings, open cycle and model bank
+  int                               xing_open      [          $];
+  logic                             xing_model     [          $];
+
+  int                               ties = 0;
+  int                               pads = 0;
+  int                               high_index = 0;
+  int                               lefts = 0;
+  int                               rights = 0;
+  int                               distinct = 0;
+  int                               errors = 0;
+  int                               checked = 0;
+  int                               checked_bank   [MODEL_BANKS];
+  int                               staged = 0;
 
   function automatic logic [BIN_W-1:0] random_bin();
     int pick = $urandom_range(99);
@@ -124,29 +148,29 @@ module etn_engine_tb;
     return {index, cut};
   endfunction
 
-  function automatic void make_tables();
+  function automatic void make_tables(input int model);
     for (int e = 0; e < Engines; e++) begin
       for (int l = 0; l < DEPTH; l++) begin
         for (int r = 0; r < NodeRows; r++)
-        node_table[e][l][r] = (r < (SLOTS << l)) ? random_node() : 'x;
+        node_table[model][e][l][r] = (r < (SLOTS << l)) ? random_node() : 'x;
       end
-      for (int r = 0; r < LeafRows; r++) leaf_table[e][r] = LEAF_W'($urandom());
+      for (int r = 0; r < LeafRows; r++) leaf_table[model][e][r] = LEAF_W'($urandom());
     end
   endfunction
 
-  // Rows in image order, one every cycle with some idle and foreign rows
-  function automatic int schedule_load(input int start);
-    int at = start;
+  // Rows of one model in image order, with some idle and foreign rows after
+  // the first
+  function automatic void build_load(input int model);
+    load_rows.delete();
     for (int l = 0; l < DEPTH; l++) begin
       for (int g = 0; g < Groups; g++) begin
         for (int r = 0; r < (SLOTS << l); r++) begin
           logic [WORD_W-1:0] data = '0;
           for (int i = 0; i < ENGINE_GROUP; i++) begin
-            data[LEAF_W*i+:NODE_W] = node_table[ENGINE_GROUP*g+i][l][r];
+            data[LEAF_W*i+:NODE_W] = node_table[model][ENGINE_GROUP*g+i][l][r];
           end
-          at = schedule_noise(at);
-          schedule_row(at, SEC_NODE, 3'(l), g, r, data);
-          at++;
+          add_noise();
+          add_row(1'b1, SEC_NODE, 3'(l), g, r, data);
         end
       end
     end
@@ -154,97 +178,113 @@ module etn_engine_tb;
       for (int r = 0; r < LeafRows; r++) begin
         logic [WORD_W-1:0] data = '0;
         for (int i = 0; i < ENGINE_GROUP; i++) begin
-          data[LEAF_W*i+:LEAF_W] = leaf_table[ENGINE_GROUP*g+i][r];
+          data[LEAF_W*i+:LEAF_W] = leaf_table[model][ENGINE_GROUP*g+i][r];
         end
-        at = schedule_noise(at);
-        schedule_row(at, SEC_LEAF, 3'd0, g, r, data);
-        at++;
+        add_noise();
+        add_row(1'b1, SEC_LEAF, 3'd0, g, r, data);
       end
     end
-    return at;
   endfunction
 
-  function automatic void schedule_row(input int at, input img_section_e section,
-                                       input logic [2:0] index, input int group, input int row,
-                                       input logic [WORD_W-1:0] data);
-    load_we_at[at]      = 1'b1;
-    load_section_at[at] = section;
-    load_index_at[at]   = index;
-    load_group_at[at]   = 1'(group);
-    load_row_at[at]     = ROW_W'(row);
-    load_data_at[at]    = data;
+  function automatic void add_row(input logic we, input img_section_e section,
+                                  input logic [2:0] index, input int group, input int row,
+                                  input logic [WORD_W-1:0] data);
+    load_row_t entry;
+    entry.we      = we;
+    entry.section = section;
+    entry.index   = index;
+    entry.group   = 1'(group);
+    entry.row     = ROW_W'(row);
+    entry.data    = data;
+    load_rows.push_back(entry);
   endfunction
 
   // Idle cycles with a loaded bus, and rows of other sections or of an
   // unused node level, which every engine must ignore.
-  function automatic int schedule_noise(input int at);
-    int pick = $urandom_range(99);
+  function automatic void add_noise();
+    int pick = (load_rows.size() == 0) ? 99 : $urandom_range(99);
     logic [WORD_W-1:0] junk = {$urandom(), $urandom(), $urandom(), $urandom()};
-    if (pick < 3) begin
-      load_we_at[at]      = 1'b0;
-      load_section_at[at] = SEC_NODE;
-      load_index_at[at]   = '0;
-      load_group_at[at]   = 1'b0;
-      load_row_at[at]     = '0;
-      load_data_at[at]    = junk;
-      return at + 1;
+    if (pick < 3) add_row(1'b0, SEC_NODE, '0, 0, 0, junk);
+    else if (pick < 6)
+      add_row(1'b1, SEC_CUT, 3'($urandom_range(7)), $urandom_range(1), $urandom_range(SLOTS - 1),
+              junk);
+    else if (pick < 8 && DEPTH < MAX_DEPTH)
+      add_row(1'b1, SEC_NODE, 3'($urandom_range(MAX_DEPTH - 1, DEPTH)), $urandom_range(1),
+              $urandom_range(SLOTS - 1), junk);
+  endfunction
+
+  // Idle rows spread over the load, so that its last row lands where wanted
+  function automatic void stretch_load(input int idle);
+    for (int i = 0; i < idle; i++) begin
+      load_row_t entry;
+      entry.we      = 1'b0;
+      entry.section = img_section_e'($urandom_range(6));
+      entry.index   = 3'($urandom());
+      entry.group   = 1'($urandom());
+      entry.row     = ROW_W'($urandom());
+      entry.data    = {$urandom(), $urandom(), $urandom(), $urandom()};
+      load_rows.insert($urandom_range(load_rows.size() - 1, 1), entry);
     end
-    if (pick < 6) begin
-      schedule_row(at, SEC_CUT, 3'($urandom_range(7)), $urandom_range(1), $urandom_range(SLOTS - 1),
-                   junk);
-      return at + 1;
+  endfunction
+
+  // The bank is held over the whole load, idle rows included. Returns the
+  // cycle after the last row.
+  function automatic int place_load(input int start, input logic model);
+    foreach (load_rows[i]) begin
+      load_at[start+i]      = load_rows[i];
+      load_bank_at[start+i] = model;
     end
-    if (pick < 8 && DEPTH < MAX_DEPTH) begin
-      schedule_row(at, SEC_NODE, 3'($urandom_range(MAX_DEPTH - 1, DEPTH)), $urandom_range(1),
-                   $urandom_range(SLOTS - 1), junk);
-      return at + 1;
-    end
-    return at;
+    return start + load_rows.size();
   endfunction
 
   // ---------------------------------------------------------------------------
   // Reference tree walk
   // ---------------------------------------------------------------------------
-  function automatic logic [LEAF_W-1:0] walk(input int engine, input int slot,
-                                             input event_bins_t event_bins);
+  function automatic logic [LEAF_W-1:0] walk(input int model, input int engine, input int slot,
+                                             input event_bins_t event_bins, input bit count);
     int node_index = 0;
     for (int l = 0; l < DEPTH; l++) begin
-      logic [NODE_W-1:0] node = node_table[engine][l][slot*(1<<l)+node_index];
+      logic [NODE_W-1:0] node = node_table[model][engine][l][slot*(1<<l)+node_index];
       int feature = int'(node[NODE_W-1:BIN_W]);
       int cut = int'(node[BIN_W-1:0]);
       int bin = (feature < FEATURES) ? int'(event_bins[feature*BIN_W+:BIN_W]) : 0;
-      if (bin == cut) ties++;
-      if (cut == 127) pads++;
-      if (feature >= FEATURES) high_index++;
-      if (bin <= cut) begin
-        node_index = 2 * node_index;
-        lefts++;
-      end else begin
-        node_index = 2 * node_index + 1;
-        rights++;
+      if (count) begin
+        if (bin == cut) ties++;
+        if (cut == 127) pads++;
+        if (feature >= FEATURES) high_index++;
+        if (bin <= cut) lefts++;
+        else rights++;
       end
+      node_index = 2 * node_index + ((bin > cut) ? 1 : 0);
     end
-    return leaf_table[engine][slot*(1<<DEPTH)+node_index];
+    return leaf_table[model][engine][slot*(1<<DEPTH)+node_index];
   endfunction
 
-  function automatic void show_walk(input int engine, input int slot,
+  function automatic void show_walk(input int model, input int engine, input int slot,
                                     input event_bins_t event_bins);
     int node_index = 0;
     for (int l = 0; l < DEPTH; l++) begin
-      logic [NODE_W-1:0] node = node_table[engine][l][slot*(1<<l)+node_index];
+      logic [NODE_W-1:0] node = node_table[model][engine][l][slot*(1<<l)+node_index];
       int feature = int'(node[NODE_W-1:BIN_W]);
       int bin = (feature < FEATURES) ? int'(event_bins[feature*BIN_W+:BIN_W]) : 0;
-      $display("  level %0d row %0d node %h bin %0d cut %0d", l, slot * (1 << l) + node_index,
-               node, bin, node[BIN_W-1:0]);
+      $display("  bank %0d level %0d row %0d node %h bin %0d cut %0d", model, l,
+               slot * (1 << l) + node_index, node, bin, node[BIN_W-1:0]);
       node_index = 2 * node_index + ((bin > int'(node[BIN_W-1:0])) ? 1 : 0);
     end
     $display("  leaf row %0d", slot * (1 << DEPTH) + node_index);
   endfunction
 
-  // Crossing n opens at first + 10 n, and its bank is n mod 3
-  function automatic void schedule_crossing(input int first, input int n, input bit evaluated);
+  function automatic int open_of(input int first, input int n);
+    return first + SLOTS * n;
+  endfunction
+
+  // Crossing n opens at first + 10 n, its bin bank is n mod 3 and its model
+  // bank is given. The walks use the tables as they are now, so a model is
+  // replaced only after every crossing of its bank is scheduled.
+  function automatic void schedule_crossing(input int first, input int n, input logic model,
+                                            input bit evaluated);
     event_bins_t event_bins;
-    int          open = first + SLOTS * n;
+    int          open = open_of(first, n);
     for (int f = 0; f < FEATURES; f++) event_bins[f*BIN_W+:BIN_W] = random_bin();
     for (int k = 0; k < Beats; k++) begin
       bin_valid_at[open+T_BIN-1+k]  = 1'b1;
@@ -252,20 +292,29 @@ module etn_engine_tb;
       bin_bank_at[open+T_BIN-1+k]   = BANK_W'(n % 3);
       bin_tag_at[open+T_BIN-1+k]    = TAG_W'(TagBase + n);
       bin_values_at[open+T_BIN-1+k] = event_bins[k*LANES*BIN_W+:LANES*BIN_W];
+      bin_model_at[open+T_BIN-1+k]  = model;
     end
     if (!evaluated) return;
+    xing_open.push_back(open);
+    xing_model.push_back(model);
     for (int s = 0; s < SLOTS; s++) begin
       logic [Engines*LEAF_W-1:0] expected;
-      for (int e = 0; e < Engines; e++) expected[e*LEAF_W+:LEAF_W] = walk(e, s, event_bins);
+      for (int e = 0; e < Engines; e++) begin
+        expected[e*LEAF_W+:LEAF_W] = walk(int'(model), e, s, event_bins, 1'b1);
+        if (expected[e*LEAF_W+:LEAF_W] != walk(int'(!model), e, s, event_bins, 1'b0)) distinct++;
+      end
       expect_slot[open+t_leaf(DEPTH)+s]   = SLOT_W'(s);
       expect_tag[open+t_leaf(DEPTH)+s]    = TAG_W'(TagBase + n);
       expect_leaves[open+t_leaf(DEPTH)+s] = expected;
+      expect_model[open+t_leaf(DEPTH)+s]  = model;
       expect_bins[open+t_leaf(DEPTH)+s]   = event_bins;
+      for (int stage = 0; stage < Stages; stage++)
+      expect_stage[(open+FirstRead+stage+s)*Stages+stage] = model;
     end
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Drivers and leaf monitor
+  // Drivers and monitors
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     int next;
@@ -282,14 +331,16 @@ module etn_engine_tb;
     bin_wr.values <= bin_valid_at.exists(
         next
     ) ? bin_values_at[next] : (LANES * BIN_W)'({$urandom(), $urandom()});
+    bin_wr.model_bank <= bin_valid_at.exists(next) ? bin_model_at[next] : 1'($urandom());
 
-    if (load_we_at.exists(next)) begin
-      load.we      <= load_we_at[next];
-      load.section <= load_section_at[next];
-      load.index   <= load_index_at[next];
-      load.group   <= load_group_at[next];
-      load.row     <= load_row_at[next];
-      load.data    <= load_data_at[next];
+    if (load_at.exists(next)) begin
+      load.we      <= load_at[next].we;
+      load.section <= load_at[next].section;
+      load.index   <= load_at[next].index;
+      load.group   <= load_at[next].group;
+      load.row     <= load_at[next].row;
+      load.data    <= load_at[next].data;
+      load.bank    <= load_bank_at[next];
     end else begin
       load.we      <= 1'b0;
       load.section <= img_section_e'($urandom_range(6));
@@ -297,9 +348,11 @@ module etn_engine_tb;
       load.group   <= 1'($urandom());
       load.row     <= ROW_W'($urandom());
       load.data    <= {$urandom(), $urandom(), $urandom(), $urandom()};
+      load.bank    <= 1'($urandom());
     end
   end
 
+  // Leaf port
   always @(posedge clk) begin
     if (rst_n) begin
       if (bank.leaf_valid !== expect_slot.exists(cycle)) begin
@@ -308,10 +361,13 @@ module etn_engine_tb;
                  expect_slot.exists(cycle));
       end else if (bank.leaf_valid) begin
         checked++;
-        if (bank.leaf_slot !== expect_slot[cycle] || bank.leaf_tag !== expect_tag[cycle]) begin
+        checked_bank[int'(expect_model[cycle])]++;
+        if (bank.leaf_slot !== expect_slot[cycle] || bank.leaf_tag !== expect_tag[cycle]
+            || bank.leaf_model_bank !== expect_model[cycle]) begin
           errors++;
-          $display("ERROR cycle %0d: slot %0d tag %0d, expected slot %0d tag %0d", cycle,
-                   bank.leaf_slot, bank.leaf_tag, expect_slot[cycle], expect_tag[cycle]);
+          $display("ERROR cycle %0d: slot %0d tag %0d bank %b, expected slot %0d tag %0d bank %b",
+                   cycle, bank.leaf_slot, bank.leaf_tag, bank.leaf_model_bank, expect_slot[cycle],
+                   expect_tag[cycle], expect_model[cycle]);
         end
         for (int e = 0; e < Engines; e++) begin
           if (leaves[e*LEAF_W+:LEAF_W] !== expect_leaves[cycle][e*LEAF_W+:LEAF_W]) begin
@@ -320,8 +376,34 @@ module etn_engine_tb;
               $display("ERROR cycle %0d: engine %0d slot %0d leaf %h, expected %h", cycle, e,
                        bank.leaf_slot, leaves[e*LEAF_W+:LEAF_W],
                        expect_leaves[cycle][e*LEAF_W+:LEAF_W]);
-              show_walk(e, int'(expect_slot[cycle]), expect_bins[cycle]);
+              show_walk(int'(expect_model[cycle]), e, int'(expect_slot[cycle]), expect_bins[cycle]);
             end
+          end
+        end
+      end
+    end
+  end
+
+  // Model bank of the start stage and of every level
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int stage = 0; stage < Stages; stage++) begin
+        int   key;
+        logic valid;
+        logic model;
+        key   = cycle * Stages + stage;
+        valid = (stage == 0) ? bank.start_valid : bank.level_valid[stage-1];
+        model = (stage == 0) ? bank.start_model_bank : bank.level_model_bank[stage-1];
+        if (valid !== expect_stage.exists(key)) begin
+          errors++;
+          $display("ERROR cycle %0d: stage %0d valid %b, expected %b", cycle, stage, valid,
+                   expect_stage.exists(key));
+        end else if (valid) begin
+          staged++;
+          if (model !== expect_stage[key]) begin
+            errors++;
+            $display("ERROR cycle %0d: stage %0d model bank %b, expected %b", cycle, stage, model,
+                     expect_stage[key]);
           end
         end
       end
@@ -336,6 +418,8 @@ module etn_engine_tb;
     int at;
     int first;
     int n;
+    int last_open;
+    int next_bank0;
 
     string wave;
 
@@ -345,49 +429,79 @@ module etn_engine_tb;
     end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    checked_bank = '{default: 0};
 
-    // first model, written with nothing to evaluate
-    make_tables();
-    at = schedule_load(20);
-
-    // back-to-back crossings through every bank, then a gap
+    // model A into bank 0, with nothing to evaluate
+    make_tables(0);
+    build_load(0);
+    at    = place_load(20, 1'b0);
     first = at + 7;
-    for (n = 0; n < 16; n++) schedule_crossing(first, n, 1'b1);
-    n = 20;
-    schedule_crossing(first, n, 1'b1);
-    n = 22;
-    for (; n < 30; n++) schedule_crossing(first, n, 1'b1);
-    at = first + SLOTS * n + t_leaf(DEPTH) + SLOTS + 5;
-    run_until(at);
 
-    // second model, then reset during evaluation
-    // Rows are scheduled a few cycles ahead of the driver
-    make_tables();
-    at = schedule_load(at + 4);
-    n  = (at - first) / SLOTS + 2;
-    for (int i = 0; i < 10; i++) schedule_crossing(first, n + i, 1'b1);
+    // Model B goes into bank 1 under back-to-back crossings of bank 0. The
+    // last row is written in the cycle before the first read of bank 1.
+    make_tables(1);
+    build_load(1);
+    n = (3 + load_rows.size() - FirstRead + SLOTS) / SLOTS;
+    stretch_load(open_of(first, n) + FirstRead - (first + 3 + load_rows.size()));
+    void'(place_load(first + 3, 1'b1));
+    for (int i = 0; i < n; i++) schedule_crossing(first, i, 1'b0, 1'b1);
+
+    // both banks in turn, with a gap
+    for (int i = 0; i < 24; i++) begin
+      if (i == 9 || i == 10 || i == 15) continue;
+      schedule_crossing(first, n + i, 1'(i % 2 == 0), 1'b1);
+      if (i % 2 == 1) last_open = open_of(first, n + i);
+    end
+    n += 24;
+
+    // Model C replaces model A in bank 0 under back-to-back crossings of
+    // bank 1. The first row is written in the cycle after the last read of
+    // bank 0, and the last in the cycle before its next read.
+    make_tables(0);
+    build_load(0);
+    at = last_open + LastRead + 1;
+    next_bank0 = (at + load_rows.size() - first - FirstRead + SLOTS) / SLOTS;
+    stretch_load(open_of(first, next_bank0) + FirstRead - (at + load_rows.size()));
+    void'(place_load(at, 1'b0));
+    for (; n < next_bank0; n++) schedule_crossing(first, n, 1'b1, 1'b1);
+
+    // both banks in turn again, with a gap
+    for (int i = 0; i < 16; i++) begin
+      if (i == 7) continue;
+      schedule_crossing(first, n + i, 1'(i % 2 == 1), 1'b1);
+    end
+    n += 18;
+
+    // reset during evaluation, then both banks in turn
+    for (int i = 0; i < 10; i++) schedule_crossing(first, n + i, 1'(i % 2 == 1), 1'b1);
     n += 10;
-    schedule_crossing(first, n, 1'b0);
-    at = first + SLOTS * (n - 1) + T_E0 + 5;
+    schedule_crossing(first, n, 1'b0, 1'b0);
+    at = open_of(first, n - 1) + T_E0 + 5;
     drop_expected_from(at);
     reset_at[at]   = 1;
     reset_at[at+1] = 1;
     reset_at[at+2] = 1;
     for (int c = at; c < at + 3; c++) void'(bin_valid_at.delete(c));
     n += 6;
-    for (int i = 0; i < 12; i++) schedule_crossing(first, n + i, 1'b1);
+    for (int i = 0; i < 12; i++) schedule_crossing(first, n + i, 1'(i % 2 == 0), 1'b1);
     n += 12;
-    at = first + SLOTS * n + t_leaf(DEPTH) + SLOTS + 5;
-    run_until(at);
+
+    check_schedule();
+    run_until(open_of(first, n) + t_leaf(DEPTH) + SLOTS + 5);
 
     $display(
-        "checked %0d leaf cycles of %0d engines, %0d tie, %0d cut 127, %0d high index, %0d left, %0d right nodes",
-        checked, Engines, ties, pads, high_index, lefts, rights);
+        "checked %0d leaf cycles of %0d engines (bank 0 %0d, bank 1 %0d), %0d stage cycles, %0d leaves that differ between banks",
+        checked, Engines, checked_bank[0], checked_bank[1], staged, distinct);
+    $display("%0d tie, %0d cut 127, %0d high index, %0d left, %0d right nodes", ties, pads,
+             high_index, lefts, rights);
     if (ties == 0 || pads == 0 || lefts == 0 || rights == 0 || (FEATURES < MAX_FEATURES && high_index == 0)) begin
       errors++;
       $display("ERROR: a node case was not reached");
     end
-    if (checked == 0) errors++;
+    if (checked == 0 || checked_bank[0] == 0 || checked_bank[1] == 0 || distinct == 0) begin
+      errors++;
+      $display("ERROR: a bank was not evaluated or the two models were not told apart");
+    end
     if (errors == 0) $display("PASS FEATURES=%0d DEPTH=%0d", FEATURES, DEPTH);
     else $display("FAIL FEATURES=%0d DEPTH=%0d: %0d errors", FEATURES, DEPTH, errors);
     $finish;
@@ -405,7 +519,48 @@ module etn_engine_tb;
       expect_slot.delete(keys[i]);
       expect_tag.delete(keys[i]);
       expect_leaves.delete(keys[i]);
+      expect_model.delete(keys[i]);
     end
+    keys.delete();
+    foreach (expect_stage[k]) if (k >= at * Stages) keys.push_back(k);
+    foreach (keys[i]) expect_stage.delete(keys[i]);
+  endfunction
+
+  // The schedule must keep every table write off the bank of the crossings
+  // in evaluation. Crossings read while the other bank is written, and the
+  // writes next to a read of their own bank, are counted.
+  function automatic void check_schedule();
+    int beside = 0;
+    int opened = 0;
+    int closed = 0;
+    foreach (xing_open[x]) begin
+      bit written = 1'b0;
+      for (int c = xing_open[x] + FirstRead; c <= xing_open[x] + LastRead; c++) begin
+        if (load_at.exists(c) && load_at[c].we) begin
+          if (load_bank_at[c] == xing_model[x]) begin
+            errors++;
+            $display("ERROR: schedule writes bank %0d in cycle %0d while crossing at %0d reads it",
+                     xing_model[x], c, xing_open[x]);
+          end else begin
+            written = 1'b1;
+          end
+        end
+      end
+      if (written) beside++;
+      if (wrote(xing_open[x] + FirstRead - 1, xing_model[x])) opened++;
+      if (wrote(xing_open[x] + LastRead + 1, xing_model[x])) closed++;
+    end
+    $display(
+        "%0d crossings read while the other bank was written, %0d right after and %0d right before a write of their own bank",
+        beside, opened, closed);
+    if (beside == 0 || opened == 0 || closed == 0) begin
+      errors++;
+      $display("ERROR: a bank schedule case was not reached");
+    end
+  endfunction
+
+  function automatic bit wrote(input int c, input logic model);
+    return load_at.exists(c) && load_at[c].we && load_bank_at[c] == model;
   endfunction
 
 endmodule : etn_engine_tb

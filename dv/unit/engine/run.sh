@@ -15,6 +15,7 @@ rtl=(
   rtl/etn_bank_if.sv
   rtl/etn_load_if.sv
   rtl/etn_ram_sp.sv
+  rtl/etn_ram_1r1w.sv
   rtl/etn_clock_gate.sv
   dv/macros/*.sv
   rtl/etn_and_or3.sv
@@ -24,6 +25,7 @@ rtl=(
   rtl/etn_bin_bank.sv
   rtl/sva/etn_bin_bank_sva.sv
   rtl/sva/etn_engine_sva.sv
+  rtl/sva/etn_tree_level_sva.sv
   dv/unit/engine/etn_engine_tb.sv
 )
 
