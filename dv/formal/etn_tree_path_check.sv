@@ -177,9 +177,11 @@ module etn_tree_path_check
       .read      (1'b1),
       .slot      (slot),
       .path      (1'b0),
+      .read_bank (1'b0),
       .bin_values(bin_values),
       .path_next (branch),
       .load_we   (1'b0),
+      .load_bank (1'b0),
       .load_row  ('0),
       .load_data ('0)
   );

@@ -32,6 +32,7 @@ elif task:
     output(f"read_slang --no-synthesis-define --top etn_tree_path_check"
            f" -G FEATURES={features[0]} -G CHECK={check}"
            " rtl/etn_pkg.sv rtl/etn_load_if.sv dv/formal/etn_ram_sp_table.sv"
+           " dv/formal/etn_ram_1r1w_table.sv"
            " rtl/etn_and_or3.sv rtl/etn_bin_select.sv rtl/etn_bin_lane.sv"
            " rtl/etn_tree_level.sv dv/formal/etn_tree_path_check.sv")
     output("prep -top etn_tree_path_check")
