@@ -158,8 +158,46 @@ struct Crossing {
   bool play = false;
   bool run = false;
   bool orbit_error = false;
+  int bank = 0;
+  bool valid = false;
+  uint64_t generation = 0;  // of its bank's tables at cycle 0
   std::array<int16_t, kMaxFeatures> features{};
   Expected expected;
+};
+
+// Loader states. Closing ends at a known cycle, Drain at one the testbench
+// reports through loader_idle().
+enum class Load { Idle, Wait, Read, Closing, Drain };
+
+struct Loader {
+  Load state = Load::Idle;
+  int target = -1;
+  int cause = kCauseNone;
+  uint64_t start = 0;       // s
+  uint64_t idle_from = 0;   // Closing: first cycle with BUSY clear
+  bool drain_known = true;  // Closing: DRAIN set up to idle_from
+  uint64_t drain_from = 0;  // Drain: the one cycle DRAIN is known to read set
+  uint64_t wait_open = 0;   // LOAD_WAIT left open up to this cycle
+  int image_cause = kCauseOk;
+  uint32_t trailer = 0;     // image word of the trailer
+  bool commit_due = false;
+  uint64_t commit_at = 0;   // t + 2
+  Tables tables;            // the image it reads
+  bool beat = false;        // beat at the pins in the last cycle, checked in this one
+  uint32_t beat_word = 0;
+  uint32_t beat_resp = 0;
+};
+
+// State at the start of a cycle, against which its commands are judged
+struct Start {
+  bool locked;
+  int active;
+  std::array<bool, 2> valid;
+  bool pending;
+  bool activating;
+  Load load;
+  bool busy;
+  bool drain;
 };
 
 struct RefModel::Impl {
@@ -168,7 +206,32 @@ struct RefModel::Impl {
   int t_decide = 0;
   int nodes_per_tree = 0;
   int leaves_per_tree = 0;
-  Tables tables;
+
+  // image given to the next LOAD
+  Tables image;
+  int image_cause = kCauseNone;
+  LoadRegs image_regs;
+  bool image_given = false;
+
+  // banks
+  std::array<Tables, 2> banks;
+  std::array<bool, 2> valid{};
+  std::array<uint64_t, 2> generation{};
+  std::array<bool, 2> taken{};          // a crossing took the bank since reset
+  std::array<uint64_t, 2> last_decide{};  // cycle T_SCORE of the last one
+  int active = 0;
+  bool model_ok = false;
+  bool activating = false;
+  int activate_bank = 0;
+  bool pending = false;
+  uint32_t pending_orbit = 0;
+  int swap_cause = kSwapNone;
+  Loader loader;
+  std::deque<std::pair<uint64_t, uint32_t>> irq_due;  // end cycle, bits
+  uint32_t irq_set = 0;
+  bool load_taken = false;
+  bool abort_acted = false;
+  Milestones milestones;
 
   // timebase
   uint64_t now = 0;
@@ -177,8 +240,6 @@ struct RefModel::Impl {
   uint32_t bx = 0;
   uint32_t orbit = 0;
   uint64_t seq = 0;
-  bool model_low_seen = false;
-  uint64_t model_low_cycle = 0;
 
   // framer
   Framer framer = Framer::Idle;
@@ -192,10 +253,21 @@ struct RefModel::Impl {
 
   explicit Impl(const Params& build);
   void reset();
-  std::array<int32_t, kMaxClasses> evaluate(const int16_t* features) const;
-  uint8_t class_bits(const std::array<int32_t, kMaxClasses>& scores) const;
-  int load(const std::vector<uint8_t>& image, const LoadRegs& regs);
+  std::array<int32_t, kMaxClasses> evaluate(const Tables& tables, const int16_t* features) const;
+  uint8_t class_bits(const Tables& tables, const std::array<int32_t, kMaxClasses>& scores) const;
+  int load(const std::vector<uint8_t>& bytes, const LoadRegs& regs);
   void step(const CycleIn& in);
+  Start start_state() const;
+  void raise(uint64_t end_cycle, uint32_t bits);
+  void check_beat();
+  void take_swap();
+  void abort_command(const Start& start);
+  void load_command(const CycleIn& in, const Start& start);
+  void swap_command(const CycleIn& in, const Start& start);
+  void commit(const CycleIn& in, const Start& start);
+  void close(uint64_t idle_from, bool drain_known, int cause);
+  void drain(int cause, bool known);
+  Control control() const;
   void start_crossing();
   void flag_orbit_error(Crossing& crossing);
   void end_event(Crossing& window, int status);
@@ -218,30 +290,45 @@ RefModel::Impl::Impl(const Params& build) : params(build) {
   int trees = kSlots * params.engines;
   std::array<int16_t, kCuts> padding;
   padding.fill(32767);
-  tables.cuts.assign(params.features, padding);
-  tables.node_feature.assign(trees * nodes_per_tree, 0);
-  tables.node_cut.assign(trees * nodes_per_tree, 0);
-  tables.leaves.assign(trees * leaves_per_tree, 0);
+  image.cuts.assign(params.features, padding);
+  image.node_feature.assign(trees * nodes_per_tree, 0);
+  image.node_cut.assign(trees * nodes_per_tree, 0);
+  image.leaves.assign(trees * leaves_per_tree, 0);
+  banks = {image, image};
 }
 
+// The bank tables are RAM and keep their contents, but neither bank is valid
 void RefModel::Impl::reset() {
   locked = false;
   phase = 0;
   bx = 0;
   orbit = 0;
   seq = 0;
-  model_low_seen = false;
   framer = Framer::Idle;
   beat_count = 0;
   flight.clear();
   prescale_count.fill(0);
   counters = Counters{};
+
+  valid = {false, false};
+  taken = {false, false};
+  active = 0;
+  model_ok = false;
+  activating = false;
+  pending = false;
+  swap_cause = kSwapNone;
+  loader = Loader{};
+  irq_due.clear();
+  irq_set = 0;
+  load_taken = false;
+  abort_acted = false;
+  milestones = Milestones{};
 }
 
 // ---------------------------------------------------------------------------
 // Evaluation
 // ---------------------------------------------------------------------------
-std::array<int32_t, kMaxClasses> RefModel::Impl::evaluate(const int16_t* features) const {
+std::array<int32_t, kMaxClasses> RefModel::Impl::evaluate(const Tables& tables, const int16_t* features) const {
   // bins above FEATURES stay 0
   std::array<uint8_t, kMaxFeatures> bins{};
   for (int f = 0; f < params.features; f++) {
@@ -277,7 +364,7 @@ std::array<int32_t, kMaxClasses> RefModel::Impl::evaluate(const int16_t* feature
   return result;
 }
 
-uint8_t RefModel::Impl::class_bits(const std::array<int32_t, kMaxClasses>& scores) const {
+uint8_t RefModel::Impl::class_bits(const Tables& tables, const std::array<int32_t, kMaxClasses>& scores) const {
   uint8_t bits = 0;
   for (int c = 0; c < params.classes; c++)
     if (scores[c] >= tables.threshold[c]) bits |= static_cast<uint8_t>(1u << c);
@@ -287,18 +374,18 @@ uint8_t RefModel::Impl::class_bits(const std::array<int32_t, kMaxClasses>& score
 // ---------------------------------------------------------------------------
 // Image
 // ---------------------------------------------------------------------------
-int RefModel::Impl::load(const std::vector<uint8_t>& image, const LoadRegs& regs) {
+int RefModel::Impl::load(const std::vector<uint8_t>& bytes, const LoadRegs& regs) {
   // MODEL_BASE is taken as one of the load parameters that must be 16-byte
   // multiples, since the register is defined as 16-byte aligned.
   if (regs.length == 0 || regs.length % 16 != 0 || regs.line == 0 || regs.line % 16 != 0 ||
       regs.stride % 16 != 0 || regs.base % 16 != 0 || regs.stride < regs.line)
     return kCauseParam;
-  if (image.size() < 16) throw std::invalid_argument("image shorter than its header word");
+  if (bytes.size() < 16) throw std::invalid_argument("image shorter than its header word");
 
   // Header and length are both judged on word 0. A header fault is reported
   // first when both are wrong, following the order of the cause table.
   // Reserved bits and fields of classes at or above CLASSES are not checked.
-  const uint8_t* header = image.data();
+  const uint8_t* header = bytes.data();
   uint64_t build_length = static_cast<uint64_t>(image_words(params)) * 16;
   if (word_field(header, 0, 32) != kMagic || word_field(header, 32, 8) != kVersion ||
       word_field(header, 40, 8) != static_cast<uint64_t>(params.features) ||
@@ -309,16 +396,16 @@ int RefModel::Impl::load(const std::vector<uint8_t>& image, const LoadRegs& regs
     return kCauseHeader;
   uint64_t length = word_field(header, 80, 32);
   if (length != regs.length || length != build_length) return kCauseLength;
-  if (image.size() < build_length) throw std::invalid_argument("image shorter than MODEL_LEN");
+  if (bytes.size() < build_length) throw std::invalid_argument("image shorter than MODEL_LEN");
 
   // trailer, bits above the CRC unchecked
-  const uint8_t* trailer = image.data() + build_length - 16;
-  if (word_field(trailer, 0, 32) != crc32(image.data(), build_length - 16)) return kCauseCrc;
+  const uint8_t* trailer = bytes.data() + build_length - 16;
+  if (word_field(trailer, 0, 32) != crc32(bytes.data(), build_length - 16)) return kCauseCrc;
 
   // constants
-  Tables next = tables;
-  const uint8_t* base_word = image.data() + 16;
-  const uint8_t* const_word = image.data() + 32;
+  Tables next = image;
+  const uint8_t* base_word = bytes.data() + 16;
+  const uint8_t* const_word = bytes.data() + 32;
   for (int c = 0; c < kMaxClasses; c++) {
     next.base[c] = sign18(word_field(base_word, 18 * c, 18));
     next.threshold[c] = sign18(word_field(const_word, 18 * c, 18));
@@ -334,7 +421,7 @@ int RefModel::Impl::load(const std::vector<uint8_t>& image, const LoadRegs& regs
       int prefix = r & ((1 << step) - 1);
       int index = prefix * (1 << (kCutSteps - step)) + (1 << (kCutSteps - 1 - step)) - 1;
       for (int lane = 0; lane < kLanes; lane++)
-        next.cuts[beat * kLanes + lane][index] = lane_value(image.data() + 16 * row, lane);
+        next.cuts[beat * kLanes + lane][index] = lane_value(bytes.data() + 16 * row, lane);
     }
   }
 
@@ -348,7 +435,7 @@ int RefModel::Impl::load(const std::vector<uint8_t>& image, const LoadRegs& regs
         for (int lane = 0; lane < kGroupWidth; lane++) {
           int engine = group * kGroupWidth + lane;
           if (engine >= params.engines) continue;
-          uint16_t value = static_cast<uint16_t>(lane_value(image.data() + 16 * row, lane));
+          uint16_t value = static_cast<uint16_t>(lane_value(bytes.data() + 16 * row, lane));
           int index = (slot * params.engines + engine) * nodes_per_tree + (1 << level) - 1 + node;
           next.node_feature[index] = static_cast<uint8_t>((value >> 7) & 0x3F);
           next.node_cut[index] = static_cast<uint8_t>(value & 0x7F);
@@ -366,12 +453,12 @@ int RefModel::Impl::load(const std::vector<uint8_t>& image, const LoadRegs& regs
         int engine = group * kGroupWidth + lane;
         if (engine >= params.engines) continue;
         next.leaves[(slot * params.engines + engine) * leaves_per_tree + leaf] =
-            lane_value(image.data() + 16 * row, lane);
+            lane_value(bytes.data() + 16 * row, lane);
       }
     }
   }
 
-  tables = std::move(next);
+  image = std::move(next);
   return kCauseOk;
 }
 
@@ -492,16 +579,20 @@ void RefModel::Impl::take_line(const CycleIn& in, Crossing& window) {
 // Decision and trigger word
 // ---------------------------------------------------------------------------
 void RefModel::Impl::decide(const CycleIn& in, Crossing& crossing) {
-  bool model = !(model_low_seen && model_low_cycle >= crossing.start);
+  // The loader never writes a bank that a crossing with MODEL set still reads
+  if (crossing.valid && generation[crossing.bank] != crossing.generation)
+    throw std::logic_error("tables of bank " + std::to_string(crossing.bank) + " replaced under crossing " +
+                           std::to_string(crossing.seq));
+  const Tables& tables = banks[crossing.bank];
   static const std::array<int16_t, kMaxFeatures> zero_event{};
   const int16_t* features = crossing.status == kStatusValid ? crossing.features.data() : zero_event.data();
-  std::array<int32_t, kMaxClasses> scores = evaluate(features);
-  uint8_t classes = class_bits(scores);
+  std::array<int32_t, kMaxClasses> scores = evaluate(tables, features);
+  uint8_t classes = class_bits(tables, scores);
   std::copy(features, features + kMaxFeatures, crossing.expected.features.begin());
 
   // prescale, old value and count in a write cycle. A PRESCALE of 0 does not
   // advance the count, which is unobservable because any change clears it.
-  bool unmasked = crossing.run && crossing.status == kStatusValid && model;
+  bool unmasked = crossing.run && crossing.status == kStatusValid && crossing.valid;
   uint8_t trigger = 0;
   for (int c = 0; c < params.classes; c++) {
     if (!unmasked || !((classes >> c) & 1)) continue;
@@ -522,28 +613,274 @@ void RefModel::Impl::decide(const CycleIn& in, Crossing& crossing) {
   word.set_field(kFieldStatus, 3, static_cast<uint64_t>(crossing.status));
   word.set_field(kFieldPlay, 1, crossing.play);
   word.set_field(kFieldRun, 1, crossing.run);
-  word.set_field(kFieldModel, 1, model);
+  word.set_field(kFieldModel, 1, crossing.valid);
   word.set_field(kFieldOrbitErr, 1, crossing.orbit_error);
+  word.set_field(kFieldBank, 1, static_cast<uint64_t>(crossing.bank));
   word.set_field(kFieldSeq, 8, crossing.seq & 0xFF);
-  crossing.expected.model_defined = model;
+  crossing.expected.bank = crossing.bank;
+  crossing.expected.model_defined = crossing.valid;
+}
+
+// ---------------------------------------------------------------------------
+// Bank and load control
+// ---------------------------------------------------------------------------
+Start RefModel::Impl::start_state() const {
+  Start start;
+  start.locked = locked;
+  start.active = active;
+  start.valid = valid;
+  start.pending = pending;
+  start.activating = activating;
+  start.load = loader.state;
+  start.busy = loader.state != Load::Idle;
+  start.drain = loader.state == Load::Drain || (loader.state == Load::Closing && loader.drain_known);
+  return start;
+}
+
+// IRQ_STATUS bits set at the end of a cycle, read set from the next one
+void RefModel::Impl::raise(uint64_t end_cycle, uint32_t bits) { irq_due.emplace_back(end_cycle, bits); }
+
+void RefModel::Impl::close(uint64_t idle_from, bool drain_known, int cause) {
+  loader.state = Load::Closing;
+  loader.idle_from = idle_from;
+  loader.drain_known = drain_known;
+  loader.cause = cause;
+  loader.commit_due = false;
+}
+
+void RefModel::Impl::drain(int cause, bool known) {
+  loader.state = Load::Drain;
+  loader.drain_from = known ? now + 1 : UINT64_MAX;
+  loader.cause = cause;
+  loader.commit_due = false;
+}
+
+// A beat accepted at the pins in cycle c is checked in cycle c + 1, and a
+// failure records its cause there, so DRAIN reads set from c + 2.
+void RefModel::Impl::check_beat() {
+  bool beat = loader.beat;
+  loader.beat = false;
+  if (!beat || loader.state != Load::Read) return;
+  if (loader.beat_resp == 2 || loader.beat_resp == 3) {
+    drain(loader.beat_resp == 2 ? kCauseSlverr : kCauseDecerr, true);
+    return;
+  }
+  if (loader.beat_word == 0 && (loader.image_cause == kCauseHeader || loader.image_cause == kCauseLength)) {
+    drain(loader.image_cause, true);
+    return;
+  }
+  if (loader.beat_word != loader.trailer) return;
+  if (loader.image_cause != kCauseOk) {
+    drain(loader.image_cause, true);
+    return;
+  }
+  loader.commit_due = true;
+  loader.commit_at = now + 1;
+}
+
+// Orbit boundary with a swap due
+void RefModel::Impl::take_swap() {
+  pending = false;
+  milestones.boundary = now;
+  if (valid[1 - active]) {
+    active = 1 - active;
+    swap_cause = kSwapDone;
+    raise(now + 1, kIrqSwapDone);
+  } else {
+    swap_cause = kSwapTarget;
+    raise(now + 1, kIrqSwapErr);
+  }
+}
+
+void RefModel::Impl::abort_command(const Start& start) {
+  if (start.pending) {
+    if (milestones.boundary == now) return;
+    pending = false;
+    swap_cause = kSwapAbort;
+    raise(now + 1, kIrqSwapErr);
+    milestones.cancel = now;
+    abort_acted = true;
+    return;
+  }
+  if (!start.busy || start.drain) return;
+
+  // A beat that failed in the cycle before the ABORT was checked in this
+  // cycle and recorded first
+  if (start.load == Load::Wait) {
+    close(now + 3, true, kCauseAbort);
+  } else if (loader.state != Load::Read) {
+    return;
+  } else if (loader.commit_due && now == loader.commit_at - 1) {
+    close(now + 3, false, kCauseAbort);
+  } else if (loader.commit_due && now == loader.commit_at) {
+    close(now + 1, false, kCauseAbort);
+  } else {
+    drain(kCauseAbort, false);
+  }
+  abort_acted = true;
+}
+
+void RefModel::Impl::load_command(const CycleIn& in, const Start& start) {
+  if (start.load == Load::Drain)
+    throw std::logic_error("LOAD while a failed load drains reads of unknown length");
+  if (start.busy) return;
+  load_taken = true;
+  milestones.load_accept = now;
+  model_ok = false;
+  loader.wait_open = 0;
+  if (start.pending) {
+    loader.target = -1;
+    close(now + 3, true, kCauseSwap);
+    return;
+  }
+
+  // target and its valid bit, also for invalid parameters
+  int target = start.activating ? start.active : 1 - start.active;
+  loader.target = target;
+  valid[target] = false;
+  const LoadRegs& regs = in.load_regs;
+  if (regs.length == 0 || regs.length % 16 != 0 || regs.line == 0 || regs.line % 16 != 0 || regs.stride % 16 != 0 ||
+      regs.base % 16 != 0 || regs.stride < regs.line) {
+    // Section 9.1 ends the load at once, but 12.2 would have it wait for the
+    // bank, so LOAD_WAIT is left open over the wait it would have had.
+    if (taken[target] && last_decide[target] + 1 > now) loader.wait_open = last_decide[target] + 1;
+    close(now + 3, true, kCauseParam);
+    return;
+  }
+  if (!image_given || !(image_regs == regs))
+    throw std::logic_error("LOAD with registers other than those of the image given to load_image()");
+
+  uint64_t start_cycle = now;
+  if (taken[target]) start_cycle = std::max(now, last_decide[target] + 1);
+  loader.state = start_cycle == now ? Load::Read : Load::Wait;
+  loader.start = start_cycle;
+  loader.cause = kCauseNone;
+  loader.image_cause = image_cause;
+  loader.trailer = regs.length / 16 - 1;
+  loader.commit_due = false;
+  loader.tables = image;
+  milestones.load_start = start_cycle;
+}
+
+void RefModel::Impl::swap_command(const CycleIn& in, const Start& start) {
+  int cause = kSwapNone;
+  if (in.command & kCommandLoad) {
+    cause = kSwapWithLoad;
+  } else if (!start.locked) {
+    cause = kSwapUnlocked;
+  } else if (start.pending) {
+    cause = kSwapPending;
+  } else if (start.load == Load::Drain) {
+    throw std::logic_error("SWAP while a failed load drains reads of unknown length");
+  } else if (start.busy) {
+    cause = kSwapLoadBusy;
+  } else if (start.activating) {
+    cause = kSwapActivating;
+  } else if (!start.valid[1 - start.active]) {
+    cause = kSwapNoShadow;
+  }
+  swap_cause = cause;
+  if (cause != kSwapNone) {
+    raise(now + 1, kIrqSwapErr);
+    milestones.refusal = now;
+    return;
+  }
+  pending = true;
+  pending_orbit = in.swap_orbit;
+  milestones.swap_accept = now;
+}
+
+// End of cycle t + 2. RUN and the active bank's valid bit are taken as they
+// stand during the cycle, before a write accepted in it.
+void RefModel::Impl::commit(const CycleIn& in, const Start& start) {
+  int target = loader.target;
+  banks[target] = loader.tables;
+  generation[target]++;
+  valid[target] = true;
+  model_ok = true;
+  loader.state = Load::Idle;
+  loader.cause = kCauseOk;
+  loader.commit_due = false;
+  raise(now, kIrqLoadDone);
+  milestones.commit = now;
+  milestones.load_end = now;
+  if (!in.run || !start.valid[start.active]) {
+    activating = true;
+    activate_bank = target;
+  }
+}
+
+Control RefModel::Impl::control() const {
+  Control result;
+  uint32_t& status = result.status;
+  result.known = kStatModelOk | kStatBusy | kStatDrain | kStatLoadWait | kStatCause | kStatLocked | kStatActive |
+                 kStatValid0 | kStatValid1 | kStatSwapPend | kStatSwapCause;
+  if (model_ok) status |= kStatModelOk;
+  if (locked) status |= kStatLocked;
+  if (active) status |= kStatActive;
+  if (valid[0]) status |= kStatValid0;
+  if (valid[1]) status |= kStatValid1;
+  if (pending) status |= kStatSwapPend;
+  status |= static_cast<uint32_t>(swap_cause) << 16;
+  switch (loader.state) {
+    case Load::Idle:
+      status |= static_cast<uint32_t>(loader.cause) << 4;
+      break;
+    case Load::Wait:
+      status |= kStatBusy | kStatLoadWait;
+      result.known &= ~kStatCause;
+      break;
+    case Load::Read:
+      status |= kStatBusy;
+      result.known &= ~kStatCause;
+      break;
+    case Load::Closing:
+      status |= kStatBusy | kStatDrain;
+      result.known &= ~kStatCause;
+      if (!loader.drain_known) result.known &= ~kStatDrain;
+      break;
+    case Load::Drain:
+      // set in the first cycle, then open until loader_idle()
+      status |= kStatBusy | kStatDrain;
+      result.known &= ~kStatCause;
+      if (now != loader.drain_from) result.known &= ~(kStatBusy | kStatDrain);
+      result.irq_unsure = kIrqLoadErr;
+      break;
+  }
+  if (now <= loader.wait_open) result.known &= ~kStatLoadWait;
+  result.irq_set = irq_set;
+  return result;
 }
 
 // ---------------------------------------------------------------------------
 // Cycle
 // ---------------------------------------------------------------------------
+// Order within a cycle: the loader checks the beat of the last cycle, a swap
+// due or an activation waiting at the start of the cycle takes effect, a new
+// crossing takes the active bank, the commands of a write accepted in the
+// cycle are judged against the state at its start, then the commit at t + 2
+// and the end of a closing load. Everything set here reads from the next
+// cycle.
 void RefModel::Impl::step(const CycleIn& in) {
+  irq_set = 0;
+  load_taken = false;
+  abort_acted = false;
   if (!in.rst_n) {
     reset();
     now++;
     return;
   }
+  const Start start = start_state();
 
   // Timebase and later markers. The wrap test uses ORBIT_LEN of the phase-0
   // cycle, and an ORBIT_LEN of 0 wraps every crossing, as 1 does.
+  bool new_crossing = false;
+  bool orbit_boundary = false;
+  bool marker_error = false;
   if (!locked) {
     if (in.orbit) {
       locked = true;
-      start_crossing();
+      new_crossing = true;
     }
   } else if (++phase == kPhases) {
     phase = 0;
@@ -551,19 +888,58 @@ void RefModel::Impl::step(const CycleIn& in) {
     if (wraps || in.orbit) {
       bx = 0;
       orbit++;
+      orbit_boundary = true;
     } else {
       bx++;
     }
     seq++;
-    start_crossing();
-    if (in.orbit != wraps) flag_orbit_error(flight.back());
+    new_crossing = true;
+    marker_error = in.orbit != wraps;
   } else if (in.orbit) {
     flag_orbit_error(flight.back());
   }
 
-  if (!in.model_ok) {
-    model_low_seen = true;
-    model_low_cycle = now;
+  // loader pipeline, then the wait ends in cycle s
+  check_beat();
+  if (loader.state == Load::Wait && now == loader.start) loader.state = Load::Read;
+  if (loader.state == Load::Read && in.load_beat) {
+    loader.beat = true;
+    loader.beat_word = in.load_word;
+    loader.beat_resp = in.load_resp;
+  }
+
+  // swap or activation, then the crossing of a boundary takes its bank
+  if (orbit_boundary && start.pending && orbit - pending_orbit < 0x80000000u) take_swap();
+  if (start.activating && (new_crossing || !start.locked)) {
+    active = activate_bank;
+    activating = false;
+    milestones.activation = now;
+  }
+  if (new_crossing) {
+    start_crossing();
+    Crossing& crossing = flight.back();
+    crossing.bank = active;
+    crossing.valid = valid[active];
+    crossing.generation = generation[active];
+    taken[active] = true;
+    last_decide[active] = now + t_decide;
+    if (marker_error) flag_orbit_error(crossing);
+  }
+
+  // commands; ABORT wins over LOAD and SWAP in one write
+  if (in.command & kCommandAbort) {
+    abort_command(start);
+  } else {
+    if (in.command & kCommandLoad) load_command(in, start);
+    if (in.command & kCommandSwap) swap_command(in, start);
+  }
+
+  // commit, and the end of a load that closes at a known cycle
+  if (loader.state == Load::Read && loader.commit_due && now == loader.commit_at) commit(in, start);
+  if (loader.state == Load::Closing && now + 1 >= loader.idle_from) {
+    loader.state = Load::Idle;
+    raise(now, kIrqLoadErr);
+    milestones.load_end = now;
   }
 
   // window of the current crossing, then the crossing at its decision cycle
@@ -586,6 +962,15 @@ void RefModel::Impl::step(const CycleIn& in) {
     released.push_back(flight.front().expected);
     flight.pop_front();
   }
+
+  for (auto due = irq_due.begin(); due != irq_due.end();) {
+    if (due->first == now) {
+      irq_set |= due->second;
+      due = irq_due.erase(due);
+    } else {
+      ++due;
+    }
+  }
   now++;
 }
 
@@ -599,14 +984,25 @@ RefModel::~RefModel() { delete impl_; }
 int RefModel::load_image(const std::vector<uint8_t>& image, uint32_t model_len) {
   LoadRegs regs;
   regs.length = model_len;
-  return impl_->load(image, regs);
+  return load_image(image, regs);
 }
 
 int RefModel::load_image(const std::vector<uint8_t>& image, const LoadRegs& regs) {
-  return impl_->load(image, regs);
+  int cause = impl_->load(image, regs);
+  impl_->image_cause = cause;
+  impl_->image_regs = regs;
+  impl_->image_given = true;
+  return cause;
 }
 
 void RefModel::step(const CycleIn& in) { impl_->step(in); }
+
+void RefModel::loader_idle() {
+  Loader& loader = impl_->loader;
+  if (loader.state != Load::Drain) return;
+  loader.state = Load::Idle;
+  impl_->milestones.load_end = UINT64_MAX;
+}
 
 bool RefModel::has_expected() const { return !impl_->released.empty(); }
 
@@ -629,16 +1025,56 @@ uint32_t RefModel::bx() const { return impl_->bx; }
 
 uint32_t RefModel::orbit_count() const { return impl_->orbit; }
 
+Control RefModel::control() const { return impl_->control(); }
+
+int RefModel::active_bank() const { return impl_->active; }
+
+bool RefModel::bank_valid(int bank) const { return impl_->valid[bank & 1]; }
+
+bool RefModel::swap_pending() const { return impl_->pending; }
+
+uint32_t RefModel::swap_orbit() const { return impl_->pending_orbit; }
+
+int RefModel::swap_cause() const { return impl_->swap_cause; }
+
+bool RefModel::activating() const { return impl_->activating; }
+
+bool RefModel::load_running() const { return impl_->loader.state != Load::Idle; }
+
+bool RefModel::load_end_known() const { return impl_->loader.state != Load::Drain; }
+
+int RefModel::load_target() const { return impl_->loader.target; }
+
+int RefModel::load_cause() const { return impl_->loader.cause; }
+
+bool RefModel::load_taken() const { return impl_->load_taken; }
+
+bool RefModel::abort_acted() const { return impl_->abort_acted; }
+
+const Milestones& RefModel::milestones() const { return impl_->milestones; }
+
 std::array<int32_t, 4> RefModel::scores(const std::vector<int16_t>& features) const {
   if (static_cast<int>(features.size()) != impl_->params.features)
     throw std::invalid_argument("feature vector length differs from FEATURES");
   std::array<int16_t, kMaxFeatures> event{};
   std::copy(features.begin(), features.end(), event.begin());
-  return impl_->evaluate(event.data());
+  return impl_->evaluate(impl_->image, event.data());
+}
+
+std::array<int32_t, 4> RefModel::scores(const std::vector<int16_t>& features, int bank) const {
+  if (static_cast<int>(features.size()) != impl_->params.features)
+    throw std::invalid_argument("feature vector length differs from FEATURES");
+  std::array<int16_t, kMaxFeatures> event{};
+  std::copy(features.begin(), features.end(), event.begin());
+  return impl_->evaluate(impl_->banks[bank & 1], event.data());
 }
 
 uint8_t RefModel::class_bits(const std::array<int32_t, 4>& scores) const {
-  return impl_->class_bits(scores);
+  return impl_->class_bits(impl_->image, scores);
+}
+
+uint8_t RefModel::class_bits(const std::array<int32_t, 4>& scores, int bank) const {
+  return impl_->class_bits(impl_->banks[bank & 1], scores);
 }
 
 }  // namespace etn

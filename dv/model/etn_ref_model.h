@@ -44,6 +44,41 @@ constexpr int kCauseHeader = 5;
 constexpr int kCauseLength = 6;
 constexpr int kCauseAbort  = 7;
 constexpr int kCauseParam  = 8;
+constexpr int kCauseSwap   = 9;
+
+// swap causes
+constexpr int kSwapNone      = 0;
+constexpr int kSwapDone      = 1;
+constexpr int kSwapNoShadow  = 2;
+constexpr int kSwapLoadBusy  = 3;
+constexpr int kSwapActivating = 4;
+constexpr int kSwapUnlocked  = 5;
+constexpr int kSwapWithLoad  = 6;
+constexpr int kSwapPending   = 7;
+constexpr int kSwapTarget    = 8;
+constexpr int kSwapAbort     = 9;
+
+// CTRL commands, STATUS bits and interrupt bits kept by the model
+constexpr uint32_t kCommandLoad  = 1u << 1;
+constexpr uint32_t kCommandAbort = 1u << 2;
+constexpr uint32_t kCommandSwap  = 1u << 3;
+
+constexpr uint32_t kStatModelOk   = 1u << 0;
+constexpr uint32_t kStatBusy      = 1u << 1;
+constexpr uint32_t kStatDrain     = 1u << 2;
+constexpr uint32_t kStatLoadWait  = 1u << 3;
+constexpr uint32_t kStatCause     = 0xFu << 4;
+constexpr uint32_t kStatLocked    = 1u << 8;
+constexpr uint32_t kStatActive    = 1u << 12;
+constexpr uint32_t kStatValid0    = 1u << 13;
+constexpr uint32_t kStatValid1    = 1u << 14;
+constexpr uint32_t kStatSwapPend  = 1u << 15;
+constexpr uint32_t kStatSwapCause = 0xFu << 16;
+
+constexpr uint32_t kIrqLoadDone = 1u << 0;
+constexpr uint32_t kIrqLoadErr  = 1u << 1;
+constexpr uint32_t kIrqSwapDone = 1u << 10;
+constexpr uint32_t kIrqSwapErr  = 1u << 11;
 
 // event status
 constexpr int kStatusValid    = 0;
@@ -64,6 +99,7 @@ constexpr int kFieldPlay     = 111;
 constexpr int kFieldRun      = 112;
 constexpr int kFieldModel    = 113;
 constexpr int kFieldOrbitErr = 114;
+constexpr int kFieldBank     = 115;
 constexpr int kFieldSeq      = 120;
 
 // DEPTH + ceil(log2 ENGINES) + 41
@@ -80,7 +116,7 @@ uint32_t crc32(const uint8_t* data, std::size_t size);
 // ---------------------------------------------------------------------------
 // A register is described by its kind and bits. fields are the RW field bits
 // of a ReadWrite register or the bits of a W1c register, commands the
-// write-only command bits (CTRL.LOAD, CTRL.ABORT), and action marks an effect
+// write-only command bits (CTRL.LOAD, ABORT, SWAP), and action marks an effect
 // that does not depend on WDATA (PRESCALEc count reset, RATE_WINDOW restart).
 // An RC counter is cleared by every write, whatever its strobes.
 enum class RegKind { ReadOnly, ReadWrite, W1c, Clear };
@@ -105,11 +141,23 @@ RegWrite write_register(const RegBits& reg, uint32_t old, uint32_t data, uint32_
 // ---------------------------------------------------------------------------
 // One clock cycle at the block's pins and in its registers
 // ---------------------------------------------------------------------------
+// MODEL_BASE, MODEL_LEN, MODEL_LINE and MODEL_STRIDE
+struct LoadRegs {
+  uint32_t base = 0;
+  uint32_t length = 0;
+  uint32_t line = 4096;
+  uint32_t stride = 4096;
+  bool operator==(const LoadRegs& other) const {
+    return base == other.base && length == other.length && line == other.line && stride == other.stride;
+  }
+};
+
 // Register fields hold the value during the cycle, before a write accepted in
 // the same cycle takes effect. A PRESCALEc write accepted in the cycle sets
 // prescale_write[c] while prescale[c] still holds the old value, and the new
-// value is given from the next cycle on. model_ok is STATUS.MODEL_OK as the
-// block holds it in the cycle, so the load timing comes from the testbench.
+// value is given from the next cycle on. command holds the CTRL command bits
+// that act in a write accepted in the cycle, after the strobe rule. The
+// loader fields describe a read beat of ARID 0 accepted at the AXI4 pins.
 // The playback fields are read at cycle 0 of a crossing only. A crossing with
 // play set ignores the stream for its whole window.
 struct CycleIn {
@@ -122,10 +170,17 @@ struct CycleIn {
 
   // register state during this cycle, as mirrored by the testbench
   bool run = false;
-  bool model_ok = false;
   uint32_t orbit_len = 3564;
   std::array<uint32_t, 4> prescale{{1, 1, 1, 1}};
   std::array<bool, 4> prescale_write{};  // a PRESCALE write accepted this cycle
+  uint32_t swap_orbit = 0;
+  LoadRegs load_regs;
+  uint32_t command = 0;  // kCommandLoad, kCommandAbort, kCommandSwap
+
+  // loader read beat at the pins
+  bool load_beat = false;
+  uint32_t load_word = 0;  // image word, byte offset / 16
+  uint32_t load_resp = 0;  // RRESP
 
   // playback, at cycle 0 of a crossing
   bool play = false;        // the crossing takes a playback line
@@ -147,7 +202,8 @@ struct Expected {
   uint64_t cycle = 0;  // count of step() calls before the one it appears in
   uint64_t seq = 0;    // crossing number since lock, 0 at the lock crossing
   Word word;
-  bool model_defined = false;  // scores and class bits defined (MODEL bit)
+  int bank = 0;                // model bank of the crossing (BANK)
+  bool model_defined = false;  // its bank was valid in cycle 0 (MODEL)
   std::array<int16_t, kMaxFeatures> features{};  // features as evaluated, zero past FEATURES
 };
 
@@ -167,12 +223,28 @@ struct Counters {
   uint32_t play_missed = 0;  // ERR_PLAY
 };
 
-// MODEL_BASE, MODEL_LEN, MODEL_LINE and MODEL_STRIDE as latched at the start
-struct LoadRegs {
-  uint32_t base = 0;
-  uint32_t length = 0;
-  uint32_t line = 4096;
-  uint32_t stride = 4096;
+// Bank and load control as it stands after the last step(), which is what a
+// register read accepted in the next cycle returns. Bits outside known are
+// not fixed by the specification at this point, such as BUSY and DRAIN while
+// a failed load drains reads of unknown length, or CAUSE during a load.
+struct Control {
+  uint32_t status = 0;  // MODEL_OK, BUSY, DRAIN, LOAD_WAIT, CAUSE, LOCKED, ACTIVE, VALIDb, SWAP_PEND, SWAP_CAUSE
+  uint32_t known = 0;
+  uint32_t irq_set = 0;     // LOAD_DONE, LOAD_ERR, SWAP_DONE, SWAP_ERR set at the end of the last cycle
+  uint32_t irq_unsure = 0;  // bits that may be set at a cycle the model does not know
+};
+
+// Cycles of the last events of each kind since reset, UINT64_MAX for none
+struct Milestones {
+  uint64_t load_accept = UINT64_MAX;  // acceptance cycle w of the last LOAD taken
+  uint64_t load_start = UINT64_MAX;   // its start cycle s, reads from s + 1
+  uint64_t commit = UINT64_MAX;       // commit, at the end of this cycle (t + 2)
+  uint64_t activation = UINT64_MAX;   // activation cycle a
+  uint64_t swap_accept = UINT64_MAX;  // SWAP made pending
+  uint64_t boundary = UINT64_MAX;     // orbit boundary that took or cancelled a swap
+  uint64_t refusal = UINT64_MAX;      // SWAP refused
+  uint64_t cancel = UINT64_MAX;       // swap cancelled by ABORT
+  uint64_t load_end = UINT64_MAX;     // last cycle with BUSY set, when known
 };
 
 // ---------------------------------------------------------------------------
@@ -185,18 +257,25 @@ class RefModel {
   RefModel(const RefModel&) = delete;
   RefModel& operator=(const RefModel&) = delete;
 
-  // Parse and check an image as the loader would; on success the tables are
-  // replaced. Returns the load cause code of the specification. The image is
-  // the byte sequence the lines join into. It must hold MODEL_LEN bytes unless
-  // the header word already fails, otherwise std::invalid_argument is thrown.
-  // Call it before the step() of the cycle T_SCORE cycles after model_ok
-  // rises at the commit. A crossing takes its scores from the tables in its
-  // decision cycle, and no crossing with MODEL set decides earlier.
+  // Parse and check an image as the loader would, and keep it as the image
+  // of the next LOAD. Returns the load cause code of the specification. The
+  // image is the byte sequence the lines join into. It must hold MODEL_LEN
+  // bytes unless the header word already fails, otherwise
+  // std::invalid_argument is thrown. A LOAD whose registers differ from regs
+  // throws std::logic_error in step(). The tables of an image with cause OK
+  // are given to scores() at once and reach a bank only at a commit.
   int load_image(const std::vector<uint8_t>& image, uint32_t model_len);
   int load_image(const std::vector<uint8_t>& image, const LoadRegs& regs);
 
   // Advance one cycle. Expected words become available through pop().
+  // Throws std::logic_error on a command whose outcome depends on the end of
+  // a failed load while that end is not known (see loader_idle()).
   void step(const CycleIn& in);
+
+  // A failed or aborted load that drains reads ends at a cycle the
+  // specification leaves open. The testbench calls this once STATUS has read
+  // BUSY clear, and the model takes the load as ended from then on.
+  void loader_idle();
 
   // Expected words in release order. A word is queued by the step() of its own
   // release cycle and never earlier, because a reset up to that cycle still
@@ -213,11 +292,30 @@ class RefModel {
   uint32_t bx() const;            // BX of the last cycle stepped
   uint32_t orbit_count() const;   // full orbit count of the last cycle stepped
 
-  // Direct evaluation of one event on the loaded tables, for tools. The vector
-  // must hold FEATURES values, otherwise std::invalid_argument is thrown.
-  // Classes at or above CLASSES report 0.
+  // Bank and load control after the last cycle stepped
+  Control control() const;
+  int active_bank() const;
+  bool bank_valid(int bank) const;
+  bool swap_pending() const;
+  uint32_t swap_orbit() const;    // orbit taken by the pending swap
+  int swap_cause() const;
+  bool activating() const;        // a commit waits for its activation
+  bool load_running() const;      // BUSY set, or a drain whose end is not known
+  bool load_end_known() const;
+  int load_target() const;        // bank of the last LOAD taken, -1 before any
+  int load_cause() const;         // cause of the last load, known or not
+  bool load_taken() const;        // the last cycle took a LOAD
+  bool abort_acted() const;       // the last cycle's ABORT ended a load or cancelled a swap
+  const Milestones& milestones() const;
+
+  // Direct evaluation of one event, for tools, on the tables of the last
+  // image load_image() accepted or on those of a bank. The vector must hold
+  // FEATURES values, otherwise std::invalid_argument is thrown. Classes at or
+  // above CLASSES report 0.
   std::array<int32_t, 4> scores(const std::vector<int16_t>& features) const;
+  std::array<int32_t, 4> scores(const std::vector<int16_t>& features, int bank) const;
   uint8_t class_bits(const std::array<int32_t, 4>& scores) const;
+  uint8_t class_bits(const std::array<int32_t, 4>& scores, int bank) const;
 
  private:
   struct Impl;

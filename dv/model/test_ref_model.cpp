@@ -279,7 +279,7 @@ std::vector<int16_t> random_event(const Model& m, std::mt19937& rng) {
 // ---------------------------------------------------------------------------
 struct Fields {
   int score[4];
-  int classes, trigger, bx, orbit, status, play, run, model, orbit_error, seq, reserved;
+  int classes, trigger, bx, orbit, status, play, run, model, orbit_error, bank, seq, reserved;
 };
 
 Fields decode(const Expected& e) {
@@ -298,7 +298,8 @@ Fields decode(const Expected& e) {
   f.model = static_cast<int>(e.word.field(113, 1));
   f.orbit_error = static_cast<int>(e.word.field(114, 1));
   f.seq = static_cast<int>(e.word.field(120, 8));
-  f.reserved = static_cast<int>(e.word.field(115, 5));
+  f.bank = static_cast<int>(e.word.field(115, 1));
+  f.reserved = static_cast<int>(e.word.field(116, 4));
   return f;
 }
 
@@ -310,6 +311,22 @@ struct BeatAt {
 };
 
 using Hook = std::function<void(int offset, CycleIn& in)>;
+
+// LOAD of the image given to load_image() while the timebase is unlocked:
+// word 0 and the trailer at the pins in the two cycles after the LOAD, the
+// commit two cycles after the trailer and the activation in the next cycle.
+void commit_unlocked(RefModel& model, CycleIn in) {
+  in.command = etn::kCommandLoad;
+  model.step(in);
+  in.command = 0;
+  in.load_beat = true;
+  in.load_word = 0;
+  model.step(in);
+  in.load_word = in.load_regs.length / 16 - 1;
+  model.step(in);
+  in.load_beat = false;
+  for (int i = 0; i < 3; i++) model.step(in);
+}
 
 struct Bench {
   Params params;
@@ -326,9 +343,9 @@ struct Bench {
   explicit Bench(const Model& m) : params(m.params), model_spec(m), model(m.params) {
     base.rst_n = true;
     base.run = true;
-    base.model_ok = true;
     std::vector<uint8_t> image = pack(m);
-    check_eq(model.load_image(image, static_cast<uint32_t>(image.size())), 1, "bench image load");
+    base.load_regs.length = static_cast<uint32_t>(image.size());
+    check_eq(model.load_image(image, base.load_regs), 1, "bench image load");
   }
 
   static std::vector<int16_t> features_of(const Params& p, int crossing) {
@@ -368,6 +385,7 @@ struct Bench {
     reset.rst_n = false;
     step(reset);
     step(reset);
+    commit_unlocked(model, base);
     lock_cycle = model.cycle() + lead;
     for (int offset = -lead; offset < 10 * crossings + 100; offset++) {
       CycleIn in = base;
@@ -722,7 +740,7 @@ void test_lock_and_release() {
     Fields f = decode(b.words[i]);
     spacing = spacing && b.words[i].cycle == b.lock_cycle + 90 + 10 * i && b.words[i].seq == i;
     fields = fields && f.seq == static_cast<int>(i & 0xFF) && f.bx == static_cast<int>(i) && f.orbit == 0 &&
-             f.play == 0 && f.run == 1 && f.model == 1 && f.orbit_error == 0 && f.reserved == 0 &&
+             f.play == 0 && f.run == 1 && f.model == 1 && f.orbit_error == 0 && f.bank == 1 && f.reserved == 0 &&
              b.words[i].model_defined;
   }
   check(spacing, "one word every ten cycles in crossing order");
@@ -957,34 +975,6 @@ Model always_candidate(const Params& p) {
   return m;
 }
 
-void test_model_ok_window() {
-  const Params builds[] = {{64, 16, 6, 4}, {16, 4, 4, 1}};
-  for (const Params& p : builds) {
-    int t = etn::t_score(p);
-    for (int low : {103, 10 * 5 + t, 10 * 5 + t + 1, 70}) {
-      Bench b(always_candidate(p));
-      for (int n = 0; n < 14; n++) b.event_at(n, 0);
-      b.run(14, [&](int offset, CycleIn& in) {
-        if (offset == low) in.model_ok = false;
-      });
-      bool match = true;
-      for (int n = 0; n < 14; n++) {
-        const Expected* e = b.word_of(n);
-        if (!e) {
-          match = false;
-          continue;
-        }
-        Fields f = decode(*e);
-        int start = 10 * n;
-        int want = (low >= start && low <= start + t) ? 0 : 1;
-        if (f.model != want || e->model_defined != (want == 1) || f.trigger != (want ? (1 << p.classes) - 1 : 0))
-          match = false;
-      }
-      check(match, "MODEL_OK low at cycle " + std::to_string(low) + " T_SCORE " + std::to_string(t));
-    }
-  }
-}
-
 void test_run_and_status_mask() {
   Params p;
   Bench b(always_candidate(p));
@@ -1064,6 +1054,634 @@ void test_prescale() {
     if (!e || decode(*e).trigger != want) match = false;
   }
   check(match, "prescale per class");
+}
+
+// ---------------------------------------------------------------------------
+// Model banks
+// ---------------------------------------------------------------------------
+constexpr uint32_t kLoad  = etn::kCommandLoad;
+constexpr uint32_t kAbort = etn::kCommandAbort;
+constexpr uint32_t kSwap  = etn::kCommandSwap;
+
+// Two images that disagree, the model around them and its words. Cycles are
+// model cycles, so now() is the cycle the next tick() carries, and status()
+// after tick() of cycle c is what a read accepted in c + 1 returns.
+struct BankRig {
+  Params params;
+  std::array<Model, 2> models;
+  std::array<std::vector<uint8_t>, 2> images;
+  std::array<int, 2> holds{{-1, -1}};  // image committed to each bank
+  RefModel model;
+  CycleIn base;
+  std::vector<Expected> words;
+  uint64_t lock_cycle = 0;
+
+  explicit BankRig(const Params& p, uint32_t orbit_len = 3564) : params(p), model(p) {
+    for (int i = 0; i < 2; i++) {
+      models[i] = random_model(p, 900 + static_cast<uint32_t>(i));
+      images[i] = pack(models[i]);
+    }
+    base.rst_n = true;
+    base.orbit_len = orbit_len;
+    base.load_regs.length = static_cast<uint32_t>(images[0].size());
+    reset(2);
+  }
+
+  uint64_t now() const { return model.cycle(); }
+  void step(const CycleIn& in) {
+    model.step(in);
+    while (model.has_expected()) words.push_back(model.pop_expected());
+  }
+  void tick(uint32_t command = 0) {
+    CycleIn in = base;
+    in.command = command;
+    step(in);
+  }
+  void idle(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; i++) tick();
+  }
+  void run_to(uint64_t cycle) {
+    while (now() < cycle) tick();
+  }
+  void reset(int cycles) {
+    CycleIn in = base;
+    in.rst_n = false;
+    for (int i = 0; i < cycles; i++) step(in);
+  }
+  uint64_t lock() {
+    lock_cycle = now();
+    CycleIn in = base;
+    in.orbit = true;
+    step(in);
+    return lock_cycle;
+  }
+  // first cycle 0 of a crossing at or after cycle, once locked
+  uint64_t phase0_from(uint64_t cycle) const { return cycle + (10 - (cycle - lock_cycle) % 10) % 10; }
+  // next orbit boundary, with a wrap at every ORBIT_LEN crossings
+  uint64_t boundary_from(uint64_t cycle) const {
+    uint64_t len = base.orbit_len ? base.orbit_len : 1;
+    uint64_t crossing = (phase0_from(cycle) - lock_cycle) / 10;
+    uint64_t next = (crossing + len - 1) / len * len;
+    if (next == 0) next = len;
+    return lock_cycle + 10 * next;
+  }
+
+  uint32_t status() const { return model.control().status; }
+  uint32_t known() const { return model.control().known; }
+  uint32_t irq() const { return model.control().irq_set; }
+  int cause() const { return static_cast<int>((status() >> 4) & 0xF); }
+  int swap_cause() const { return static_cast<int>((status() >> 16) & 0xF); }
+  bool bit(uint32_t mask) const { return (status() & mask) != 0; }
+  uint32_t trailer() const { return base.load_regs.length / 16 - 1; }
+
+  // LOAD of an image, accepted in the returned cycle w
+  uint64_t load(int image, uint32_t extra = 0) {
+    model.load_image(images[image], base.load_regs);
+    uint64_t w = now();
+    tick(kLoad | extra);
+    return w;
+  }
+  // word 0 at s + 1 when it comes before t, the trailer at t
+  void read(uint64_t t, uint32_t command = 0) {
+    uint64_t s = model.milestones().load_start;
+    while (now() < t) {
+      CycleIn in = base;
+      if (now() == s + 1) {
+        in.load_beat = true;
+        in.load_word = 0;
+      }
+      step(in);
+    }
+    CycleIn in = base;
+    in.load_beat = true;
+    in.load_word = trailer();
+    in.command = command;
+    step(in);
+  }
+  // trailer at the earliest cycle, through the commit at t + 2; returns t
+  uint64_t finish(int image) {
+    uint64_t t = std::max(now(), model.milestones().load_start + 1) + 1;
+    int target = model.load_target();
+    read(t);
+    idle(2);
+    if (model.bank_valid(target)) holds[target] = image;
+    return t;
+  }
+  const Expected* crossing_at(uint64_t cycle) const {
+    for (const Expected& e : words)
+      if (e.cycle == cycle + 90) return &e;
+    return nullptr;
+  }
+};
+
+// Locked, RUN set, image 0 active in bank 1 and image 1 valid in the shadow
+// bank 0
+void make_ready(BankRig& r) {
+  r.base.run = true;
+  r.lock();
+  r.idle(3);
+  r.load(0);
+  r.finish(0);
+  while (r.model.activating()) r.tick();
+  r.load(1);
+  r.finish(1);
+  check(r.model.active_bank() == 1 && r.model.bank_valid(0) && r.model.bank_valid(1) && !r.model.activating(),
+        "ready: image 0 active in bank 1, image 1 in the shadow bank 0");
+}
+
+// SWAP made pending for the next orbit boundary, whose orbit number is one
+// above the count; returns that boundary
+uint64_t swap_next(BankRig& r) {
+  uint64_t b = r.boundary_from(r.now() + 1);
+  r.base.swap_orbit = r.model.orbit_count() + 1;
+  r.tick(kSwap);
+  return b;
+}
+
+void test_bank_first_load() {
+  BankRig r(Params{});
+  check_eq(r.status(), 0, "STATUS reset value");
+  check_eq(r.known() & 0xFFFFFu, 0xFF1FFu, "STATUS fields known after reset");
+
+  uint64_t w = r.load(0);
+  check_eq(r.status() & (etn::kStatBusy | etn::kStatLoadWait | etn::kStatModelOk | etn::kStatDrain), etn::kStatBusy,
+           "first load: BUSY from w + 1, no wait");
+  check_eq(r.model.load_target(), 1, "first load after reset targets bank 1");
+  check_eq(static_cast<long long>(r.model.milestones().load_start), static_cast<long long>(w),
+           "no crossing took bank 1, so s = w");
+  uint64_t t = w + 2;
+  r.read(t);
+  r.tick();
+  check(r.bit(etn::kStatBusy) && !r.bit(etn::kStatValid1) && !r.bit(etn::kStatModelOk), "t + 1 still busy");
+  r.tick();
+  check_eq(r.status() & 0x7FFFu, etn::kStatModelOk | etn::kStatValid1 | (1u << 4),
+           "commit at the end of t + 2: MODEL_OK, VALID1, CAUSE OK, bank 0 still active");
+  check_eq(r.irq(), etn::kIrqLoadDone, "LOAD_DONE set at the end of t + 2");
+  check(r.model.activating(), "commit with no valid active bank waits for its activation");
+  r.tick();
+  check(r.bit(etn::kStatActive) && !r.model.activating(), "unlocked: activation in t + 3, ACTIVE from t + 4");
+  check_eq(static_cast<long long>(r.model.milestones().activation), static_cast<long long>(t + 3), "activation cycle");
+  check_eq(r.irq(), 0, "activation raises no interrupt of its own");
+}
+
+// Activation at the first cycle 0 at or after t + 3, SWAP refused while it
+// waits, and the words on both sides
+void test_bank_activation() {
+  for (int phase : {5, 0}) {
+    BankRig r(Params{});
+    r.lock();
+    r.idle(3);
+    r.load(0);
+    uint64_t t = r.model.milestones().load_start + 2;
+    while ((t + 3 - r.lock_cycle) % 10 != static_cast<uint64_t>(phase)) t++;
+    r.read(t);
+    r.idle(2);
+    uint64_t a = r.phase0_from(t + 3);
+    std::string name = "activation, t + 3 at phase " + std::to_string(phase);
+    check(r.model.activating() && !r.bit(etn::kStatActive), name + ": waits after the commit");
+    r.tick(kSwap);
+    check_eq(r.swap_cause(), etn::kSwapActivating, name + ": SWAP at t + 3 refused ACTIVATING");
+    check_eq(r.irq() & etn::kIrqSwapErr, 0, name + ": SWAP_ERR not yet at the end of t + 3");
+    r.tick();
+    check_eq(r.irq() & etn::kIrqSwapErr, etn::kIrqSwapErr, name + ": SWAP_ERR at the end of t + 4");
+    if (a > r.now()) {
+      r.run_to(a);
+      check(!r.bit(etn::kStatActive), name + ": ACTIVE clear before a");
+    }
+    r.tick(a >= t + 5 ? kSwap : 0);
+    check(r.bit(etn::kStatActive) && !r.model.activating(), name + ": ACTIVE reads 1 from a + 1");
+    if (a >= t + 5) check_eq(r.swap_cause(), etn::kSwapActivating, name + ": SWAP in cycle a refused ACTIVATING");
+    check_eq(static_cast<long long>(r.model.milestones().activation), static_cast<long long>(a), name + ": cycle a");
+    r.idle(100);
+    const Expected* before = r.crossing_at(a - 10);
+    const Expected* after = r.crossing_at(a);
+    check(before && after, name + ": words around a");
+    if (before && after) {
+      Fields f = decode(*before);
+      Fields g = decode(*after);
+      check(f.bank == 0 && f.model == 0 && !before->model_defined, name + ": crossing before a takes invalid bank 0");
+      check(g.bank == 1 && g.model == 1 && after->model_defined, name + ": crossing at a takes bank 1, valid");
+      std::vector<int16_t> zero(r.params.features, 0);
+      std::array<int32_t, 4> want = reference_scores(r.models[0], zero);
+      check(std::array<int32_t, 4>{g.score[0], g.score[1], g.score[2], g.score[3]} == want,
+            name + ": scores of image 0");
+    }
+  }
+}
+
+void test_bank_refusals() {
+  Params p;
+  auto refused = [](BankRig& r, uint32_t command, int cause, const std::string& name) {
+    uint64_t w = r.now();
+    bool pending = r.model.swap_pending();
+    r.tick(command);
+    check_eq(r.swap_cause(), cause, name + ": SWAP_CAUSE from w + 1");
+    check_eq(static_cast<long long>(r.model.milestones().refusal), static_cast<long long>(w), name + ": refusal cycle");
+    check_eq(r.irq() & etn::kIrqSwapErr, 0, name + ": SWAP_ERR clear at w + 1");
+    check_eq(r.model.swap_pending(), pending, name + ": pending swap unchanged");
+    r.tick();
+    check_eq(r.irq() & etn::kIrqSwapErr, etn::kIrqSwapErr, name + ": SWAP_ERR from w + 2");
+  };
+
+  // unlocked, with a valid shadow that would take the swap
+  {
+    BankRig r(p);
+    refused(r, kSwap, etn::kSwapUnlocked, "UNLOCKED, no bank valid");
+    r.load(0);
+    r.finish(0);
+    r.tick();
+    r.load(1);
+    r.finish(1);
+    r.tick();
+    check(r.model.bank_valid(0) && r.model.bank_valid(1) && r.model.active_bank() == 0,
+          "unlocked loads: both valid, second activated");
+    refused(r, kSwap, etn::kSwapUnlocked, "UNLOCKED with a valid shadow");
+    uint64_t w = r.now();
+    refused(r, kSwap | kLoad, etn::kSwapWithLoad, "WITH_LOAD before UNLOCKED");
+    check(r.model.milestones().load_accept == w && r.model.load_running(), "WITH_LOAD: the LOAD acts alone");
+  }
+
+  // locked, nothing valid
+  {
+    BankRig r(p);
+    r.lock();
+    r.idle(2);
+    refused(r, kSwap, etn::kSwapNoShadow, "NO_SHADOW");
+    r.load(0);
+    refused(r, kSwap, etn::kSwapLoadBusy, "LOAD_BUSY before NO_SHADOW");
+  }
+
+  // a refused LOAD is busy while a swap is pending: PENDING comes first
+  {
+    BankRig r(p, 50);
+    make_ready(r);
+    swap_next(r);
+    check(r.bit(etn::kStatSwapPend) && r.swap_cause() == etn::kSwapNone, "SWAP pending, SWAP_CAUSE NONE");
+    r.load(0);
+    check(r.bit(etn::kStatBusy), "refused LOAD busy at w + 1");
+    refused(r, kSwap, etn::kSwapPending, "PENDING before LOAD_BUSY");
+    check(r.bit(etn::kStatSwapPend), "PENDING refusal leaves the swap pending");
+  }
+
+  // a LOAD while a commit waits: LOAD_BUSY comes before ACTIVATING
+  {
+    BankRig r(p);
+    r.lock();
+    r.idle(3);
+    r.load(0);
+    uint64_t t = r.model.milestones().load_start + 2;
+    while ((t + 3 - r.lock_cycle) % 10 != 2) t++;
+    r.read(t);
+    r.idle(2);
+    r.load(1);
+    refused(r, kSwap, etn::kSwapLoadBusy, "LOAD_BUSY before ACTIVATING");
+    check(r.model.activating(), "commit still waits");
+  }
+}
+
+// Serial compare of the orbit number at orbit boundaries (ORBIT_LEN 2)
+void test_bank_serial() {
+  Params p{16, 4, 4, 1};
+  struct Case {
+    const char* name;
+    int64_t offset;  // SWAP_ORBIT less the orbit of the next boundary, mod 2^32
+    int boundary;    // boundary that takes it, 0 for the next, -1 for none in six
+  };
+  const Case cases[] = {
+      {"past", -5, 0},
+      {"equal", 0, 0},
+      {"three ahead", 3, 3},
+      {"far ahead", 1000, -1},
+      {"exactly 2^31 behind", -(int64_t{1} << 31), -1},
+      {"2^31 - 1 behind", -((int64_t{1} << 31) - 1), 0},
+  };
+  BankRig r(p, 2);
+  make_ready(r);
+  for (const Case& c : cases) {
+    uint64_t b = r.boundary_from(r.now() + 1);
+    r.run_to(b - 4);
+    uint32_t next_orbit = r.model.orbit_count() + 1;
+    r.base.swap_orbit = next_orbit + static_cast<uint32_t>(c.offset);
+    int active = r.model.active_bank();
+    r.tick(kSwap);
+    check(r.model.swap_pending() && r.model.swap_orbit() == r.base.swap_orbit, std::string(c.name) + ": pending");
+    int taken_at = -1;
+    for (int k = 0; k < 6 && taken_at < 0; k++) {
+      uint64_t boundary = r.boundary_from(r.now());
+      r.run_to(boundary);
+      r.tick();
+      if (!r.model.swap_pending()) {
+        taken_at = k;
+        check(r.model.active_bank() == 1 - active && r.swap_cause() == etn::kSwapDone,
+              std::string(c.name) + ": ACTIVE and SWAP_CAUSE DONE from b + 1");
+        check_eq(static_cast<long long>(r.model.milestones().boundary), static_cast<long long>(boundary),
+                 std::string(c.name) + ": boundary cycle");
+        check_eq(r.irq() & etn::kIrqSwapDone, 0, std::string(c.name) + ": SWAP_DONE clear at b + 1");
+        r.tick();
+        check_eq(r.irq() & etn::kIrqSwapDone, etn::kIrqSwapDone, std::string(c.name) + ": SWAP_DONE from b + 2");
+      }
+    }
+    check_eq(taken_at, c.boundary, std::string(c.name) + ": boundary that takes the swap");
+    if (taken_at < 0) {
+      uint64_t w = r.now();
+      r.tick(kAbort);
+      check(!r.model.swap_pending() && r.swap_cause() == etn::kSwapAbort && r.model.milestones().cancel == w,
+            std::string(c.name) + ": ABORT cancels, SWAP_CAUSE ABORT from w + 1");
+      check(r.model.active_bank() == active, std::string(c.name) + ": cancelled swap leaves the active bank");
+      r.tick();
+      check_eq(r.irq() & etn::kIrqSwapErr, etn::kIrqSwapErr, std::string(c.name) + ": SWAP_ERR from w + 2");
+    }
+  }
+  r.idle(100);
+  int bad = 0;
+  std::vector<int16_t> zero(p.features, 0);
+  for (const Expected& e : r.words) {
+    if (!e.model_defined) continue;
+    Fields f = decode(e);
+    int image = r.holds[f.bank];
+    if (image < 0 || std::array<int32_t, 4>{f.score[0], f.score[1], f.score[2], f.score[3]} !=
+                         reference_scores(r.models[image], zero))
+      bad++;
+  }
+  check_eq(bad, 0, "serial: every word scored by the image of its bank");
+}
+
+// Marker at phase 0 of a crossing that does not wrap reloads BX and advances
+// the orbit, so it is an orbit boundary; a marker at phase 5 is not
+void test_bank_marker_boundary() {
+  Params p{16, 4, 4, 1};
+  BankRig r(p, 100);
+  make_ready(r);
+  uint32_t orbit = r.model.orbit_count();
+  r.base.swap_orbit = orbit + 1;
+  r.tick(kSwap);
+  int active = r.model.active_bank();
+  uint64_t mid = r.phase0_from(r.now() + 20) + 5;
+  r.run_to(mid);
+  CycleIn in = r.base;
+  in.orbit = true;
+  r.step(in);
+  check(r.model.swap_pending() && r.model.orbit_count() == orbit, "marker at phase 5: no boundary");
+  uint64_t b = r.phase0_from(r.now() + 20);
+  r.run_to(b);
+  r.step(in);
+  check(!r.model.swap_pending() && r.model.active_bank() == 1 - active && r.model.orbit_count() == orbit + 1,
+        "marker at phase 0 reloads BX: the swap takes effect");
+  r.idle(100);
+  const Expected* e = r.crossing_at(b);
+  check(e != nullptr, "marker boundary word");
+  if (e) {
+    Fields f = decode(*e);
+    check(f.bank == 1 - active && f.bx == 0 && f.orbit == static_cast<int>((orbit + 1) & 0xFFFF) && f.model == 1,
+          "crossing of the reload takes the new bank");
+  }
+}
+
+// LOAD one cycle after a swap waits T_SCORE - 10 cycles for the crossings of
+// its bank, and an ABORT ends a waiting load
+void test_bank_drain_wait() {
+  for (int abort_after : {0, 10}) {
+    BankRig r(Params{}, 2);
+    make_ready(r);
+    uint64_t b = swap_next(r);
+    r.run_to(b + 1);
+    int old_active = 1 - r.model.active_bank();
+    uint64_t w = r.load(0);
+    std::string name = abort_after ? "wait then ABORT" : "drain wait";
+    check_eq(r.model.load_target(), old_active, name + ": target is the bank active before the swap");
+    check_eq(static_cast<long long>(r.model.milestones().load_start), static_cast<long long>(w + 41),
+             name + ": s = w + 41 at the default build");
+    check(!r.model.bank_valid(old_active) && !r.bit(etn::kStatModelOk), name + ": target and MODEL_OK clear");
+    if (abort_after) {
+      r.idle(static_cast<uint64_t>(abort_after) - 1);
+      uint64_t a = r.now();
+      r.tick(kAbort);
+      check(r.bit(etn::kStatBusy) && r.bit(etn::kStatDrain) && !r.bit(etn::kStatLoadWait), name + ": a + 1");
+      r.tick();
+      check(r.bit(etn::kStatBusy) && r.bit(etn::kStatDrain) && r.irq() == 0, name + ": a + 2");
+      r.tick();
+      check(!r.bit(etn::kStatBusy) && !r.bit(etn::kStatDrain) && r.cause() == etn::kCauseAbort &&
+                r.irq() == etn::kIrqLoadErr && r.model.milestones().load_end == a + 2,
+            name + ": a + 3 idle, CAUSE ABORT, LOAD_ERR");
+      continue;
+    }
+    int waiting = 1;
+    uint32_t busy_refusal = 0;
+    while (r.bit(etn::kStatLoadWait)) {
+      bool swap = waiting == 20;
+      r.tick(swap ? kSwap : 0);
+      if (swap) busy_refusal = static_cast<uint32_t>(r.swap_cause());
+      waiting += r.bit(etn::kStatLoadWait) ? 1 : 0;
+    }
+    check_eq(waiting, 41, name + ": LOAD_WAIT reads set in 41 cycles");
+    check_eq(static_cast<long long>(r.now()), static_cast<long long>(w + 42), name + ": first cycle without it");
+    check_eq(busy_refusal, etn::kSwapLoadBusy, name + ": SWAP during the wait refused LOAD_BUSY");
+    r.finish(0);
+    check(r.model.bank_valid(old_active) && r.model.active_bank() == 1 - old_active && !r.model.activating(),
+          name + ": commit to the shadow, RUN set, no activation");
+  }
+}
+
+void test_bank_meeting_points() {
+  Params p{16, 4, 4, 1};
+
+  // SWAP, ABORT and LOAD accepted in the boundary cycle
+  for (uint32_t command : {kSwap, kAbort, kLoad}) {
+    BankRig r(p, 3);
+    make_ready(r);
+    int active = r.model.active_bank();
+    uint64_t b = swap_next(r);
+    r.run_to(b);
+    r.tick(command);
+    std::string name = command == kSwap ? "SWAP at b" : command == kAbort ? "ABORT at b" : "LOAD at b";
+    check(r.model.active_bank() == 1 - active && !r.bit(etn::kStatSwapPend), name + ": the swap takes effect");
+    int cause = command == kSwap ? etn::kSwapPending : etn::kSwapDone;
+    check_eq(r.swap_cause(), cause, name + ": SWAP_CAUSE");
+    if (command == kLoad)
+      check(r.bit(etn::kStatBusy) && r.bit(etn::kStatDrain) && !r.bit(etn::kStatModelOk) &&
+                r.model.bank_valid(0) && r.model.bank_valid(1),
+            name + ": refused LOAD busy and draining, valid bits kept");
+    r.tick();
+    uint32_t want = command == kSwap ? (etn::kIrqSwapDone | etn::kIrqSwapErr) : etn::kIrqSwapDone;
+    check_eq(r.irq(), want, name + ": interrupts at the end of b + 1");
+    if (command == kLoad) {
+      check(r.bit(etn::kStatBusy) && r.bit(etn::kStatDrain), name + ": b + 2 busy");
+      r.tick();
+      check(!r.bit(etn::kStatBusy) && !r.bit(etn::kStatDrain) && r.cause() == etn::kCauseSwap &&
+                r.irq() == etn::kIrqLoadErr,
+            name + ": from b + 3 CAUSE SWAP, LOAD_ERR");
+    }
+  }
+
+  // one write with ABORT and SWAP, with and without a swap pending
+  {
+    BankRig r(p, 3);
+    make_ready(r);
+    int before = r.swap_cause();
+    r.tick(kAbort | kSwap);
+    check(!r.model.swap_pending() && r.swap_cause() == before && !r.model.abort_acted(),
+          "ABORT with SWAP and nothing to act on: no effect");
+    r.tick();
+    check_eq(r.irq(), 0, "ABORT with SWAP: no SWAP_ERR");
+    swap_next(r);
+    r.tick(kAbort | kSwap);
+    check(!r.model.swap_pending() && r.swap_cause() == etn::kSwapAbort, "ABORT with SWAP cancels the pending swap");
+  }
+
+  // SWAP in the commit cycle, LOAD between t + 3 and a, activation at an
+  // orbit boundary (ORBIT_LEN 1 wraps every crossing)
+  for (int load_at : {3, -1}) {
+    BankRig r(p, 1);
+    make_ready(r);
+    r.base.run = false;
+    r.load(0);
+    uint64_t t = r.model.milestones().load_start + 2;
+    while ((t + 3 - r.lock_cycle) % 10 != 6) t++;
+    r.read(t);
+    r.tick();
+    r.tick(kSwap);
+    check_eq(r.swap_cause(), etn::kSwapLoadBusy, "SWAP at t + 2 refused LOAD_BUSY");
+    check(r.model.activating(), "RUN clear: the commit activates");
+    uint64_t a = r.phase0_from(t + 3);
+    int old_active = r.model.active_bank();
+    uint64_t w = load_at < 0 ? a : t + 3;
+    r.run_to(w);
+    r.load(1);
+    std::string name = load_at < 0 ? "LOAD at a" : "LOAD at t + 3";
+    check_eq(r.model.load_target(), old_active, name + ": targets the bank active until a");
+    uint64_t d = a - 10 + static_cast<uint64_t>(etn::t_score(p));
+    check_eq(static_cast<long long>(r.model.milestones().load_start), static_cast<long long>(d + 1),
+             name + ": waits for the last crossing of that bank");
+    r.run_to(a + 1);
+    check(r.model.active_bank() == 1 - old_active && r.model.milestones().activation == a,
+          name + ": activation at a, an orbit boundary");
+  }
+
+  // RUN written in the commit cycle: the commit uses RUN as it was
+  for (bool run_before : {true, false}) {
+    BankRig r(p, 3);
+    make_ready(r);
+    r.base.run = run_before;
+    r.load(0);
+    uint64_t t = r.model.milestones().load_start + 2;
+    r.read(t);
+    r.tick();
+    r.tick();  // t + 2, RUN as before its write
+    r.base.run = !run_before;
+    check_eq(r.model.activating(), !run_before,
+             std::string("RUN ") + (run_before ? "cleared" : "set") + " in t + 2: activation follows the old RUN");
+  }
+
+  // reset in the boundary cycle, and accesses in the first cycle after it
+  {
+    BankRig r(p, 3);
+    make_ready(r);
+    uint64_t b = swap_next(r);
+    r.run_to(b);
+    r.reset(1);
+    check(r.status() == 0 && r.model.active_bank() == 0 && !r.model.bank_valid(0) && !r.model.bank_valid(1) &&
+              !r.model.swap_pending() && !r.model.activating(),
+          "reset in the boundary cycle: no swap, bank 0 active, nothing valid or pending");
+    r.tick(kSwap);
+    check_eq(r.swap_cause(), etn::kSwapUnlocked, "SWAP in the first cycle after reset refused UNLOCKED");
+  }
+  {
+    BankRig r(p, 3);
+    make_ready(r);
+    r.reset(1);
+    uint64_t w = r.load(0);
+    check(r.model.milestones().load_start == w && r.model.load_target() == 1,
+          "LOAD in the first cycle after reset starts at once on bank 1");
+  }
+}
+
+// ABORT around a good trailer, a beat error, invalid parameters
+void test_bank_load_ends() {
+  Params p{16, 4, 4, 1};
+  for (int offset : {-3, 0, 1, 2, 3}) {
+    BankRig r(p);
+    r.load(0);
+    uint64_t t = r.model.milestones().load_start + 6;
+    std::string name = "ABORT at t" + std::string(offset < 0 ? "" : "+") + std::to_string(offset);
+    if (offset < 0) {
+      r.run_to(t + static_cast<uint64_t>(offset));
+      r.tick(kAbort);
+    }
+    r.read(t, offset == 0 ? kAbort : 0);
+    for (uint64_t c = t + 1; c <= t + 5; c++) r.tick(c == t + static_cast<uint64_t>(offset) ? kAbort : 0);
+    if (offset >= 3) {
+      check(r.model.bank_valid(1) && r.cause() == etn::kCauseOk && !r.model.abort_acted(), name + ": committed");
+    } else if (offset >= 1) {
+      check(!r.model.bank_valid(1) && r.cause() == etn::kCauseAbort && !r.bit(etn::kStatBusy) &&
+                r.model.milestones().load_end == t + (offset == 1 ? 3 : 2),
+            name + ": CAUSE ABORT, BUSY clear from t + " + std::to_string(offset == 1 ? 4 : 3));
+    } else {
+      check(!r.model.load_end_known() && (r.known() & etn::kStatBusy) == 0, name + ": drain end left open");
+      r.model.loader_idle();
+      check(!r.bit(etn::kStatBusy) && r.cause() == etn::kCauseAbort && !r.model.bank_valid(1),
+            name + ": ends with cause ABORT once idle");
+    }
+  }
+  {
+    BankRig r(p);
+    r.lock();
+    r.load(0);
+    uint64_t c = r.model.milestones().load_start + 3;
+    r.run_to(c);
+    CycleIn in = r.base;
+    in.load_beat = true;
+    in.load_word = 7;
+    in.load_resp = 2;
+    r.step(in);
+    check(!r.bit(etn::kStatDrain), "SLVERR at c: DRAIN clear at c + 1");
+    r.tick(kAbort);
+    check(r.bit(etn::kStatDrain) && (r.known() & etn::kStatDrain) && !r.model.abort_acted(),
+          "SLVERR at c: DRAIN from c + 2, ABORT at c + 1 changes nothing");
+    r.tick();
+    check((r.known() & etn::kStatBusy) == 0, "drain end left open");
+    bool thrown = false;
+    try {
+      r.tick(kSwap);
+    } catch (const std::logic_error&) {
+      thrown = true;
+    }
+    check(thrown, "SWAP during a drain of unknown length is refused by the model");
+    r.model.loader_idle();
+    check_eq(r.cause(), etn::kCauseSlverr, "cause SLVERR");
+  }
+  {
+    BankRig r(p);
+    r.base.load_regs.line = 8;
+    uint64_t w = r.now();
+    r.tick(kLoad);
+    check(r.bit(etn::kStatBusy) && r.bit(etn::kStatDrain), "PARAM: w + 1");
+    r.tick();
+    check(r.bit(etn::kStatBusy) && r.bit(etn::kStatDrain), "PARAM: w + 2");
+    r.tick();
+    check(!r.bit(etn::kStatBusy) && r.cause() == etn::kCauseParam && r.irq() == etn::kIrqLoadErr &&
+              r.model.milestones().load_end == w + 2,
+          "PARAM: w + 3 idle, CAUSE PARAM, LOAD_ERR");
+  }
+}
+
+// A load of the shadow while RUN is set masks no word of the active bank
+void test_bank_load_in_run() {
+  Params p{16, 4, 4, 1};
+  BankRig r(p, 3);
+  make_ready(r);
+  uint64_t from = r.phase0_from(r.now());
+  r.load(0);
+  r.finish(0);
+  r.idle(400);
+  int masked = 0;
+  int seen = 0;
+  for (const Expected& e : r.words) {
+    if (e.cycle < from + 90) continue;
+    seen++;
+    Fields f = decode(e);
+    if (f.model != 1 || f.bank != 1 || f.run != 1) masked++;
+  }
+  check(seen > 20 && masked == 0, "load in run: active bank words keep MODEL and BANK");
 }
 
 // ---------------------------------------------------------------------------
@@ -1469,6 +2087,10 @@ void test_throughput() {
   Model m = random_model(p, 61);
   RefModel model(p);
   check_eq(model.load_image(pack(m), 56960), 1, "throughput load");
+  CycleIn first;
+  first.rst_n = true;
+  first.load_regs.length = 56960;
+  commit_unlocked(model, first);
   const int crossings = 20000;
   std::mt19937 rng(3);
   std::vector<std::vector<int16_t>> events;
@@ -1479,7 +2101,6 @@ void test_throughput() {
   CycleIn in;
   in.rst_n = true;
   in.run = true;
-  in.model_ok = true;
   for (int cycle = 0; cycle < 10 * crossings + 90; cycle++) {
     in.orbit = cycle == 0;
     int phase = cycle % 10;
@@ -1594,8 +2215,16 @@ int main() {
   test_lock_and_release();
   test_framing();
   test_markers();
-  test_model_ok_window();
   test_run_and_status_mask();
+  test_bank_first_load();
+  test_bank_activation();
+  test_bank_refusals();
+  test_bank_serial();
+  test_bank_marker_boundary();
+  test_bank_drain_wait();
+  test_bank_meeting_points();
+  test_bank_load_ends();
+  test_bank_load_in_run();
   test_prescale();
   test_play_crossings();
   test_play_lock_crossing();
