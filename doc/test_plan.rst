@@ -535,6 +535,31 @@ reset_first_write        etn_top_cover         register write half accepted in t
                                                above
 reset_first_read         etn_top_cover         the same for a register read
 reset_first_marker       etn_top_cover         the same for the orbit marker
+swap_done                etn_top_cover         swap made at an orbit boundary
+swap_marker              etn_top_cover         swap made at a boundary of a marker reload
+swap_with_load           etn_top_cover         SWAP refused with cause WITH_LOAD
+swap_unlocked            etn_top_cover         SWAP refused with cause UNLOCKED
+swap_pending             etn_top_cover         SWAP refused with cause PENDING
+swap_load_busy           etn_top_cover         SWAP refused with cause LOAD_BUSY
+swap_load_wait           etn_top_cover         the same while the load waits for its bank
+swap_activating          etn_top_cover         SWAP refused with cause ACTIVATING
+swap_no_shadow           etn_top_cover         SWAP refused with cause NO_SHADOW
+swap_abort               etn_top_cover         pending swap cancelled by ABORT
+load_swap                etn_top_cover         load ended with cause SWAP
+load_wait                etn_top_cover         STATUS.LOAD_WAIT rises
+load_wait_abort          etn_top_cover         ABORT accepted while a load waits
+activation_locked        etn_top_cover         activation at a crossing boundary after the
+                                               lock
+meet_swap_boundary       etn_top_cover         SWAP accepted in the cycle of a boundary that
+                                               makes a swap
+meet_abort_boundary      etn_top_cover         the same for ABORT
+meet_load_boundary       etn_top_cover         the same for LOAD
+meet_activation_orbit    etn_top_cover         activation in an orbit boundary cycle
+meet_swap_commit         etn_top_cover         SWAP accepted in the commit cycle t + 2
+meet_swap_activation     etn_top_cover         SWAP accepted in the activation cycle a
+meet_load_activating     etn_top_cover         LOAD accepted from t + 3 to a
+meet_run_commit          etn_top_cover         RUN written in the commit cycle t + 2
+meet_reset_boundary      etn_top_cover         reset in a boundary cycle with a swap due
 ======================== ===================== ============================================
 
 The reset points start in the last cycle before reset, so the power-on reset,
@@ -556,3 +581,121 @@ cover_reset_marker  reset with a load and the stream in flight, then the
                     and a SPY_LINES write, all in the first cycle with
                     ``rst_n`` high
 =================== ==========================================================
+
+8. Model banks
+==============
+
+8.1 Checks
+----------
+
+The bank runs are in dv/tb/bank_tests.cpp and in the model bank section of
+dv/tests/tests.txt. Besides the word-by-word compare with the reference model,
+each run keeps its own account of the banks from the rules of section 12 of
+the interface specification: the bank that each crossing takes in its cycle
+0, whether that bank is valid, and the image it holds. Every released word
+is compared with this account in BANK and MODEL, and the scores and class
+bits of every word with MODEL set are compared with a separate reference
+model that holds the image of the word's bank and nothing else. The run
+counts the words whose event scores otherwise on the other bank, which shows
+that a word taken from the wrong bank would be caught.
+
+Register reads and CTRL writes are placed at planned cycles. The acceptance
+lag of a write on the idle port is measured at the start of the run, and a
+read or write that does not land in its planned cycle fails the run as not
+exercised. A trailer beat is held and presented in a chosen cycle t where
+the commit cycle matters. STATUS is compared with the expected ACTIVE,
+VALID0, VALID1, SWAP_PEND and SWAP_CAUSE in every placed read, and with
+MODEL_OK, BUSY, DRAIN, LOAD_WAIT and CAUSE where the run gives them. Reads
+that show a change are placed on both sides of its first cycle, in separate
+passes because the port takes a read every other cycle. The first loader
+AR of a load that waits is compared with its start cycle s: it must be
+shown in cycle s + 1, and one shown earlier is reported as a read of a
+bank that a crossing in flight may still read.
+
+8.2 Runs
+--------
+
+The runs are given in the following table. Orbits are 30 crossings long in
+every run.
+
+==================== ==================== =================================================
+Run                  Builds               Case
+==================== ==================== =================================================
+swap                 F64_E16_D6_C4,       two models swapped back and forth at orbit
+                     F16_E4_D4_C1,        boundaries under traffic, with the shadow reloaded
+                     F32_E5_D5_C2,        between swaps on the reduced builds. STATUS and
+                     F64_E16_D8_C4        IRQ_STATUS read at b - 1 to b + 3 of each
+                                          boundary b, the last crossing of the old orbit
+                                          and the first of the new one named, and at
+                                          least 20 words that score otherwise on the other
+                                          bank
+shadow_load          F64_E16_D6_C4,       a load of the shadow while every crossing is a
+                     F16_E4_D4_C1         valid event that sets trigger bit 0, with a
+                                          full-mode spy: every word of the load unmasked,
+                                          no spy frame truncated or skipped, load time
+                                          printed, then a swap
+load_after_swap      F64_E16_D6_C4,       LOAD accepted one cycle after a swap at a read
+                     F16_E4_D4_C1         latency of one cycle: STATUS every cycle from the
+                                          LOAD to s + 3 over two rounds, LOAD_WAIT from
+                                          w + 1 to s, first AR in s + 1, the words of the
+                                          old orbit on their bank. A third round has a
+                                          SWAP in the wait (LOAD_BUSY) and a fourth an
+                                          ABORT in the wait, with no read issued
+first_load           F16_E4_D4_C1         the first load after reset, with no SWAP:
+                                          before the lock, and after it with RUN clear and
+                                          set, STATUS read at t + 1 or t + 2, a - 1, a,
+                                          a + 1 and a + 2, and the crossings on both sides
+                                          of a
+reload_run_clear     F16_E4_D4_C1         the load sequence with RUN cleared, three times:
+                                          the loaded bank active from the boundary after
+                                          t + 3, and every crossing after the RUN write
+                                          on it
+refusals             F16_E4_D4_C1         every SWAP refusal cause at its cycle, with
+                                          SWAP_CAUSE and SWAP_ERR read on both sides of
+                                          their change; SWAP in the commit cycle and after
+                                          it; LOAD refused while a swap is pending (MODEL_OK
+                                          clear, CAUSE SWAP, no read); ABORT with SWAP;
+                                          SWAP_ORBIT far ahead and more than 2^31 orbits
+                                          behind (pending over a boundary, then ABORT), at
+                                          or behind the count and 2^31 - 1 orbits behind
+                                          (next boundary); SWAP at t + 3, in a and after
+                                          a; a swap at a marker reload
+shadow_slverr        F16_E4_D4_C1         SLVERR in mid-image of a shadow load under
+                                          traffic: MODEL_OK and the shadow's valid bit
+                                          clear, the active bank's words right, SWAP
+                                          refused (NO_SHADOW), then a good load and a swap
+meetings             F16_E4_D4_C1         the rows of section 12.6 at their cycles: SWAP,
+                                          ABORT and LOAD in the boundary cycle, ABORT one
+                                          cycle before it, an activation in an orbit
+                                          boundary cycle, RUN set and cleared in the commit
+                                          cycle, LOAD at t + 3 and in a (waits for the last
+                                          crossing of the bank), reset in the boundary
+                                          cycle with SWAP and reads in the first cycle
+                                          after it, LOAD in the first cycle after reset
+play_swap            F16_E4_D4_C1         three swaps while playback is the source, the
+                                          replayed words scored on the image of their bank
+bank_random          F16_E4_D4_C1,        loads, refused and aborted loads, swaps with
+                     F64_E16_D6_C4        SWAP_ORBIT next, behind, far ahead and more than
+                                          2^31 orbits behind, ABORT, RUN changes, SWAP
+                                          during a load and resets at random times on a
+                                          fixed seed, 20,000 crossings at F16_E4_D4_C1
+==================== ==================== =================================================
+
+The cycle-exact cases run at the reduced build, because the bank control
+does not depend on the build parameters other than T_SCORE, which sets the
+wait of a load after a swap. load_after_swap runs at the default build for
+that wait as well. bank_random settles each action before the next, so its
+STATUS reads follow from the account, and it runs with ``make sweep`` at both
+of its builds, for example ``make sweep SWEEP_RUNS='^bank_random$'
+SWEEP_BUILDS='own F16_E4_D4_C1'``.
+
+8.3 Cover points
+----------------
+
+The cover points of the banks are the swap_*, load_swap, load_wait*,
+activation_locked and meet_* rows of section 7.3, one for each SWAP refusal
+cause, each cancellation and each meeting of section 12.6 that can occur.
+A swap cancelled at its boundary because the shadow is not valid (cause
+TARGET) cannot be reached through the registers, as section 12.4 gives, so
+no run reaches it and it has no cover point. A commit in the boundary cycle
+cannot occur and has no cover point either.

@@ -1663,6 +1663,7 @@ int Bench::run() {
   add_play_tests(kTests);
   add_mix_tests(kTests);
   add_cover_tests(kTests);
+  add_bank_tests(kTests);
   auto test = kTests.find(options_.test);
   std::string outcome;
   try {

@@ -1,0 +1,1736 @@
+// =============================================================================
+// bank_tests.cpp : model bank load, activation and swap scenarios
+// =============================================================================
+
+#include "bench.h"
+
+namespace etna_tb {
+
+namespace {
+
+constexpr uint32_t kBankOrbit     = 30;           // crossings per orbit
+constexpr uint32_t kThirdBase     = 0x38000000u;
+constexpr uint32_t kFourthBase    = 0x3C000000u;
+constexpr uint32_t kFarAhead      = 1000;         // orbits
+constexpr uint32_t kHalfRange     = 0x80000000u;  // 2^31 orbits
+constexpr uint64_t kPlanLead      = 16;           // cycles from planning to the first access
+constexpr uint64_t kPlanOverrun   = 60;
+constexpr uint64_t kWordReports   = 12;
+constexpr uint64_t kHoldAhead     = 12;           // cycles from the held trailer to its release
+constexpr int64_t  kSwapMargin    = 3;            // crossings between the SWAP write and its boundary
+constexpr int      kSpyLatency    = 160;
+constexpr int      kPlayLatency   = 100;
+constexpr uint32_t kPlayBase      = 0x50000050u;
+constexpr uint32_t kSpyBase       = 0x48000F50u;
+constexpr uint32_t kSpyStat       = 0x4F000000u;
+constexpr uint64_t kSettleCycles  = 30;
+
+// Trigger word fields
+constexpr int kScoreLsb  = 0;
+constexpr int kClassLsb  = 72;
+constexpr int kTrigLsb   = 76;
+constexpr int kStatusLsb = 108;
+constexpr int kPlayBit   = 111;
+constexpr int kRunBit    = 112;
+constexpr int kModelBit  = 113;
+constexpr int kBankBit   = 115;
+
+// STATUS fields of the banks and of the load
+constexpr uint32_t kCauseField   = 0xFu << 4;
+constexpr uint32_t kSwapField    = 0xFu << 16;
+constexpr uint32_t kBankFields   = ETN_STATUS_ACTIVE | ETN_STATUS_VALID(0) | ETN_STATUS_VALID(1) |
+                                 ETN_STATUS_SWAP_PEND | kSwapField;
+constexpr uint32_t kLoadFields   = ETN_STATUS_MODEL_OK | ETN_STATUS_BUSY | ETN_STATUS_DRAIN | ETN_STATUS_LOAD_WAIT;
+constexpr uint32_t kIrqSwap      = ETN_IRQ_SWAP_DONE | ETN_IRQ_SWAP_ERR;
+constexpr uint32_t kIrqLoad      = ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR;
+
+constexpr int beats() { return ETN_FEATURES / 8; }
+
+}  // namespace
+
+// =============================================================================
+// Registration
+// =============================================================================
+void Bench::add_bank_tests(std::map<std::string, void (Bench::*)()>& tests) {
+  for (const char* name : {"swap", "shadow_load", "load_after_swap", "first_load", "reload_run_clear", "refusals",
+                           "shadow_slverr", "meetings", "play_swap", "bank_random"})
+    tests[name] = &Bench::test_bank;
+}
+
+// The scenarios are a class local to test_bank, which gives them the
+// testbench's access to its own state.
+void Bench::test_bank() {
+  // The scenarios keep the bank state by hand from the rules of the interface
+  // specification: which bank each crossing takes, whether it is valid and
+  // which image it holds. Every released word is compared with that account,
+  // and its scores with a separate model loaded with the image of its bank.
+  struct BankScenario {
+    struct Mark {
+      int64_t from;  // first crossing it applies to
+      int kind;      // 0 active bank, 1 image committed, 2 bank invalid
+      int bank;
+      int image;
+    };
+    struct View {
+      int bank = 0;
+      std::array<bool, 2> valid{};
+      std::array<int, 2> image{{-1, -1}};
+    };
+    struct Access {
+      uint64_t at = 0;
+      bool is_write = false;
+      uint32_t addr = 0;
+      uint32_t data = 0;
+      uint32_t expect = 0;
+      uint32_t mask = 0;
+      std::string what;
+      ReadHandle read;
+      WriteHandle written;
+    };
+
+    explicit BankScenario(Bench& bench) : b(bench), t_score(etn::t_score(bench.params_)) {}
+
+    Bench& b;
+    const int t_score;
+
+    // hand account of the banks
+    int active = 0;
+    std::array<bool, 2> valid{};
+    std::array<int, 2> image_in{{-1, -1}};
+    bool pending = false;
+    uint32_t swap_cause = ETN_SWAP_NONE;
+    bool run = false;
+    bool locked = false;
+    uint64_t lock = 0;
+
+    // words
+    std::vector<Mark> marks;
+    std::vector<std::pair<int64_t, int64_t>> unsure;  // crossings left out of the word check
+    std::map<int64_t, std::array<int16_t, etn::kMaxFeatures>> played;
+    std::vector<std::vector<uint8_t>> images;
+    std::vector<std::unique_ptr<etn::RefModel>> scorers;
+    uint64_t words_checked = 0;
+    uint64_t words_scored = 0;
+    uint64_t words_disagree = 0;
+    uint64_t words_unscored = 0;
+    uint64_t word_faults = 0;
+    std::array<uint64_t, 2> words_of_bank{};
+
+    // accesses
+    int64_t lag = -1;
+    uint64_t probes_done = 0;
+
+    // ---------------------------------------------------------------------------
+    // Cycles and crossings
+    // ---------------------------------------------------------------------------
+    uint64_t cycle0(int64_t n) const { return lock + static_cast<uint64_t>(n) * kPhases; }
+    int64_t crossing_at(uint64_t cycle) const {
+      return cycle < lock ? -1 : static_cast<int64_t>((cycle - lock) / kPhases);
+    }
+
+    // first crossing whose cycle 0 is at or after the cycle
+    int64_t first_from(uint64_t cycle) const {
+      if (!locked || cycle <= lock) return 0;
+      return static_cast<int64_t>((cycle - lock + kPhases - 1) / kPhases);
+    }
+
+    // cycle 0 of the crossing that opens orbit o, markers on time
+    uint64_t boundary(uint32_t orbit) const { return cycle0(static_cast<int64_t>(orbit) * kBankOrbit); }
+    uint32_t orbit_now() const {
+      int64_t n = std::max<int64_t>(b.crossing(), 0);
+      return static_cast<uint32_t>(n / kBankOrbit);
+    }
+
+    // first cycle at or after t + 3 that is a crossing boundary, for a
+    // trailer beat accepted in cycle t
+    uint64_t activation_cycle(uint64_t t) const {
+      uint64_t first = t + 3;
+      if (!locked || first <= lock) return first;
+      return cycle0(first_from(first));
+    }
+
+    // cycle t at which a trailer released now lands so that t + 3 has the phase
+    uint64_t trailer_for_phase(uint64_t earliest, int phase) const {
+      uint64_t t = earliest;
+      while ((t + 3 - lock) % kPhases != static_cast<uint64_t>(phase)) ++t;
+      return t;
+    }
+
+    // ---------------------------------------------------------------------------
+    // Account of the banks
+    // ---------------------------------------------------------------------------
+    void mark_active(int64_t from, int bank) { marks.push_back({from, 0, bank, -1}); }
+    void mark_image(int64_t from, int bank, int image) { marks.push_back({from, 1, bank, image}); }
+    void mark_invalid(int64_t from, int bank) { marks.push_back({from, 2, bank, -1}); }
+
+    View view(int64_t n) const {
+      View seen;
+      std::vector<Mark> order = marks;
+      std::stable_sort(order.begin(), order.end(), [](const Mark& x, const Mark& y) { return x.from < y.from; });
+      for (const Mark& mark : order) {
+        if (mark.from > n) break;
+        if (mark.kind == 0) {
+          seen.bank = mark.bank;
+        } else if (mark.kind == 1) {
+          seen.valid[static_cast<size_t>(mark.bank)] = true;
+          seen.image[static_cast<size_t>(mark.bank)] = mark.image;
+        } else {
+          seen.valid[static_cast<size_t>(mark.bank)] = false;
+        }
+      }
+      return seen;
+    }
+
+    // a LOAD accepted in cycle w clears the valid bit of its target
+    void loaded(int bank, uint64_t w) {
+      valid[static_cast<size_t>(bank)] = false;
+      mark_invalid(first_from(w + 1), bank);
+    }
+
+    // commit at the end of t + 2, with or without an activation
+    void committed(int bank, int image, uint64_t t, bool activates) {
+      valid[static_cast<size_t>(bank)] = true;
+      image_in[static_cast<size_t>(bank)] = image;
+      mark_image(first_from(t + 3), bank, image);
+      if (activates) {
+        active = bank;
+        mark_active(first_from(activation_cycle(t)), bank);
+      }
+    }
+
+    // swap at the boundary cycle of crossing n
+    void swapped(int64_t n) {
+      active = 1 - active;
+      pending = false;
+      swap_cause = ETN_SWAP_DONE;
+      mark_active(n, active);
+    }
+
+    void after_reset() {
+      active = 0;
+      valid = {};
+      image_in = {{-1, -1}};
+      pending = false;
+      swap_cause = ETN_SWAP_NONE;
+      run = false;
+      locked = false;
+      marks.clear();
+      unsure.clear();
+      played.clear();
+    }
+
+    uint32_t bank_bits() const {
+      return (active ? ETN_STATUS_ACTIVE : 0) | (valid[0] ? ETN_STATUS_VALID(0) : 0) |
+             (valid[1] ? ETN_STATUS_VALID(1) : 0) | (pending ? ETN_STATUS_SWAP_PEND : 0) | (swap_cause << 16);
+    }
+
+    // ---------------------------------------------------------------------------
+    // Images and their separate models
+    // ---------------------------------------------------------------------------
+    int image_id(const std::vector<uint8_t>& bytes) {
+      for (size_t i = 0; i < images.size(); ++i)
+        if (images[i] == bytes) return static_cast<int>(i);
+      images.push_back(bytes);
+      auto scorer = std::make_unique<etn::RefModel>(b.params_);
+      int cause = scorer->load_image(bytes, static_cast<uint32_t>(bytes.size()));
+      if (cause != ETN_CAUSE_OK) b.fail("bank: image " + std::to_string(images.size() - 1) + " gives cause " +
+                                        std::to_string(cause) + " in its own model");
+      scorers.push_back(std::move(scorer));
+      return static_cast<int>(images.size() - 1);
+    }
+
+    LoadSpec spec_of(const std::vector<uint8_t>& image, uint32_t base, const std::string& label) const {
+      LoadSpec spec = b.good_load();
+      spec.image = image;
+      spec.base = base;
+      spec.label = label;
+      return spec;
+    }
+
+    std::vector<uint8_t> extra_image(uint64_t salt) { return b.make_image("gen:random", b.options_.seed * 131 + salt); }
+
+    // ---------------------------------------------------------------------------
+    // Cycle, stream, RUN and reset
+    // ---------------------------------------------------------------------------
+    // Playback crossings take their features from the reference model as
+    // their words are released, so the word check can score them.
+    void step() {
+      b.tick();
+      const etn::Expected* released = b.checker_.released(b.cycle_ - 1);
+      if (released && released->word.field(kPlayBit, 1)) played[static_cast<int64_t>(released->seq)] = released->features;
+    }
+
+    void run_to(int64_t n) {
+      while (b.crossing() < n) step();
+    }
+
+    void start_stream() {
+      b.start_stream();
+      b.checker_.capture(UINT64_MAX / 2);
+      lock = b.stream_.lock_cycle();
+      locked = true;
+    }
+
+    void set_run(bool on) {
+      b.set_run(on);
+      run = on;
+    }
+
+    void reset_now(int cycles, const std::function<void()>& before_release = nullptr) {
+      check_words("before reset");
+      b.reset(cycles, before_release);
+      after_reset();
+    }
+
+    void idle_port() { b.wait_until([&] { return b.axil_.idle(); }, kAccessLimit, "register access"); }
+
+    // acceptance lag of a write presented at once on an idle port
+    void measure_lag() {
+      for (int probe = 0; probe < 3; ++probe) {
+        idle_port();
+        WriteHandle handle = b.axil_.write(ETN_IRQ_ENABLE, b.rw_[ETN_IRQ_ENABLE], 0xF, 0, 0);
+        b.wait_until([&] { return handle->done; }, kAccessLimit, "probe write");
+        int64_t seen = static_cast<int64_t>(handle->accept_cycle - handle->start_cycle);
+        if (lag >= 0 && seen != lag)
+          b.fail("bank: write acceptance lag " + std::to_string(seen) + " after " + std::to_string(lag) +
+                 ", accesses cannot be placed");
+        lag = seen;
+      }
+      if (lag > 4) throw std::runtime_error("bank: write acceptance lag " + std::to_string(lag) + " cycles");
+    }
+
+    uint32_t ctrl(uint32_t command) const { return (b.rw_[ETN_CTRL] & kCtrlRw) | command; }
+    uint64_t cycle_after(uint64_t cycles) const { return b.cycle_ + cycles; }
+    uint64_t write_gap() const { return static_cast<uint64_t>(lag) + 2; }
+
+    // ---------------------------------------------------------------------------
+    // Accesses placed at exact cycles
+    // ---------------------------------------------------------------------------
+    static Access read_at(uint64_t at, uint32_t addr, uint32_t expect, uint32_t mask, const std::string& what) {
+      Access access;
+      access.at = at;
+      access.addr = addr;
+      access.expect = expect;
+      access.mask = mask;
+      access.what = what;
+      return access;
+    }
+
+    static Access write_at(uint64_t at, uint32_t addr, uint32_t data, const std::string& what) {
+      Access access;
+      access.at = at;
+      access.is_write = true;
+      access.addr = addr;
+      access.data = data;
+      access.what = what;
+      return access;
+    }
+
+    // Reads are one every two cycles and writes one every lag + 2 cycles at
+    // best, so a plan that asks for less fails before it runs.
+    void run_plan(std::vector<Access>& plan, const std::string& label,
+                  const std::function<void()>& each_cycle = nullptr) {
+      if (lag < 0) measure_lag();
+      idle_port();
+      std::stable_sort(plan.begin(), plan.end(), [](const Access& x, const Access& y) { return x.at < y.at; });
+      uint64_t last = 0;
+      uint64_t last_read = 0;
+      uint64_t last_write = 0;
+      bool any_read = false;
+      bool any_write = false;
+      for (const Access& access : plan) {
+        if (access.at < b.cycle_ + static_cast<uint64_t>(lag) + 2)
+          throw std::logic_error(label + ": " + access.what + " planned for cycle " + std::to_string(access.at) +
+                                 ", now " + std::to_string(b.cycle_));
+        if (access.is_write) {
+          if (any_write && access.at < last_write + static_cast<uint64_t>(lag) + 2)
+            throw std::logic_error(label + ": writes " + std::to_string(last_write) + " and " +
+                                   std::to_string(access.at) + " too close");
+          last_write = access.at;
+          any_write = true;
+        } else {
+          if (any_read && access.at < last_read + 2)
+            throw std::logic_error(label + ": reads " + std::to_string(last_read) + " and " +
+                                   std::to_string(access.at) + " too close");
+          last_read = access.at;
+          any_read = true;
+        }
+        last = std::max(last, access.at);
+      }
+
+      auto finished = [&] {
+        for (const Access& access : plan)
+          if (access.is_write ? !(access.written && access.written->done) : !(access.read && access.read->done))
+            return false;
+        return b.cycle_ > last + 2;
+      };
+      while (!finished()) {
+        for (Access& access : plan) {
+          if (access.is_write && !access.written && b.cycle_ + static_cast<uint64_t>(lag) == access.at) {
+            access.written = b.axil_.write(access.addr, access.data, 0xF, 0, 0);
+            access.written->b_hold = 0;
+          }
+          if (!access.is_write && !access.read && b.cycle_ == access.at) {
+            access.read = b.axil_.read(access.addr, 0);
+            access.read->r_hold = 0;
+          }
+        }
+        if (each_cycle) each_cycle();
+        if (b.cycle_ > last + kPlanOverrun) {
+          b.fail(label + ": planned accesses not done " + std::to_string(kPlanOverrun) + " cycles after the last");
+          throw RunAbort("watchdog");
+        }
+        step();
+      }
+
+      for (const Access& access : plan) {
+        std::string where = label + ": " + access.what;
+        if (access.is_write) {
+          if (access.written->accept_cycle != access.at)
+            b.fail(where + " accepted in cycle " + std::to_string(access.written->accept_cycle) + ", planned " +
+                   std::to_string(access.at) + ", the case was not exercised");
+          continue;
+        }
+        if (access.read->ar_cycle != access.at) {
+          b.fail(where + " read in cycle " + std::to_string(access.read->ar_cycle) + ", planned " +
+                 std::to_string(access.at) + ", the case was not exercised");
+          continue;
+        }
+        ++probes_done;
+        uint32_t seen = access.read->rdata;
+        if ((seen & access.mask) != (access.expect & access.mask))
+          b.fail(where + " (" + (access.addr == ETN_STATUS ? "STATUS" : "IRQ_STATUS") + " in cycle " +
+                 std::to_string(access.at) + "): " + hex(seen) + ", expected " + hex(access.expect) + " under mask " +
+                 hex(access.mask));
+        if (b.options_.trace)
+          std::printf("trace %llu: %s: %s\n", static_cast<unsigned long long>(access.at), where.c_str(),
+                      hex(seen).c_str());
+      }
+    }
+
+    // blocking reads compared under a mask
+    void expect_status(uint32_t expect, uint32_t mask, const std::string& what) {
+      idle_port();
+      uint32_t seen = b.read(ETN_STATUS);
+      if ((seen & mask) != (expect & mask))
+        b.fail(what + ": STATUS " + hex(seen) + ", expected " + hex(expect) + " under mask " + hex(mask));
+    }
+
+    void expect_irq(uint32_t expect, uint32_t mask, const std::string& what) {
+      idle_port();
+      uint32_t seen = b.read(ETN_IRQ_STATUS);
+      if ((seen & mask) != (expect & mask))
+        b.fail(what + ": IRQ_STATUS " + hex(seen) + ", expected " + hex(expect) + " under mask " + hex(mask));
+    }
+
+    void clear_swap_irq() { b.write(ETN_IRQ_STATUS, kIrqSwap); }
+
+    // ---------------------------------------------------------------------------
+    // Loads
+    // ---------------------------------------------------------------------------
+    static uint32_t trailer_addr(const LoadSpec& spec) {
+      uint32_t length = spec.length ? spec.length : static_cast<uint32_t>(spec.image.size());
+      uint32_t trailer = length - 16;
+      return spec.base + (trailer / spec.line) * spec.stride + trailer % spec.line;
+    }
+
+    // begin_load up to, and not including, the LOAD write, so that the write
+    // can be placed at an exact cycle
+    void stage_load(const LoadSpec& spec) {
+      b.pending_ = spec;
+      uint32_t length = spec.length ? spec.length : static_cast<uint32_t>(spec.image.size());
+      uint32_t lines = (length + spec.line - 1) / spec.line;
+      if (spec.stride > spec.line) b.mem_.fill(spec.base, static_cast<size_t>(lines) * spec.stride, kPoison);
+      for (uint32_t m = 0; m * spec.line < spec.image.size(); ++m) {
+        size_t start = static_cast<size_t>(m) * spec.line;
+        size_t size = std::min<size_t>(spec.line, spec.image.size() - start);
+        b.mem_.write_bytes(spec.base + m * spec.stride, &spec.image[start], size);
+      }
+      b.mem_.set_lines(spec.base, length, spec.line, spec.stride);
+      b.mem_.watch(trailer_addr(spec));
+      b.mem_.clear_stats();
+      b.mem_.clear_inject();
+      b.pending_bytes_ = b.gathered(spec);
+      etn::RefModel scratch(b.params_);
+      etn::LoadRegs regs{spec.base, length, spec.line, spec.stride};
+      b.expected_cause_ = scratch.load_image(b.pending_bytes_, regs);
+      b.model_.load_image(b.pending_bytes_, regs);
+      if (spec.forced_cause >= 0) b.expected_cause_ = spec.forced_cause;
+      b.expect_commit_ = b.expected_cause_ == ETN_CAUSE_OK;
+
+      b.write(ETN_IRQ_STATUS, kIrqLoad);
+      b.write(ETN_IRQ_ENABLE, ETN_IRQ_LOAD_DONE);
+      b.tick();
+      b.write(ETN_MODEL_BASE, spec.base);
+      b.write(ETN_MODEL_LEN, length);
+      b.write(ETN_MODEL_LINE, spec.line);
+      b.write(ETN_MODEL_STRIDE, spec.stride);
+    }
+
+    // A good load of the shadow through the testbench's own load sequence
+    int load_shadow(const LoadSpec& spec) {
+      int image = image_id(spec.image);
+      int target = 1 - active;
+      bool activates = !run || !valid[static_cast<size_t>(active)];
+      b.load(spec);
+      if (!b.committed_) {
+        b.fail(spec.label + ": no commit");
+        return image;
+      }
+      loaded(target, b.load_cycle_);
+      committed(target, image, b.mem_.watch_cycle(), activates);
+      return image;
+    }
+
+    // The trailer beat of a load that has begun is held until released
+    void hold_trailer(const LoadSpec& spec) {
+      b.mem_.hold_beat(trailer_addr(spec));
+      b.wait_until([&] { return b.mem_.beat_waiting(); }, b.load_limit_, spec.label + ": trailer beat held");
+      idle_port();
+    }
+
+    void check_trailer(uint64_t t, const std::string& label) {
+      if (!b.mem_.watch_seen() || b.mem_.watch_cycle() != t)
+        b.fail(label + ": trailer beat accepted in cycle " + std::to_string(b.mem_.watch_cycle()) + ", planned " +
+               std::to_string(t) + ", the case was not exercised");
+    }
+
+    // loader ARVALID first shown, against the start cycle s of the load
+    void check_first_read(uint64_t s, const std::string& label) {
+      const std::vector<uint64_t>& starts = b.mem_.loader_request_starts();
+      if (starts.empty()) {
+        b.fail(label + ": no loader read issued");
+        return;
+      }
+      uint64_t first = starts.front();
+      if (first < s + 1)
+        b.fail(label + ": first loader AR in cycle " + std::to_string(first) + ", before s + 1 = " + std::to_string(s + 1) +
+               ", while a crossing of the target bank may still read it");
+      else if (first > s + 1)
+        b.fail(label + ": first loader AR in cycle " + std::to_string(first) + ", reads must begin in s + 1 = " +
+               std::to_string(s + 1));
+    }
+
+    // ---------------------------------------------------------------------------
+    // Swaps
+    // ---------------------------------------------------------------------------
+    // SWAP_ORBIT and a SWAP write that is taken, for the boundary of orbit
+    uint64_t request_swap(uint32_t orbit, uint32_t swap_orbit) {
+      uint64_t due = boundary(orbit);
+      b.write(ETN_SWAP_ORBIT, swap_orbit);
+      AxilWrite taken = b.write(ETN_CTRL, ctrl(ETN_CTRL_SWAP));
+      if (taken.accept_cycle + kSwapMargin * kPhases > due)
+        b.fail("bank: SWAP accepted in cycle " + std::to_string(taken.accept_cycle) + ", too close to boundary " +
+               std::to_string(due));
+      pending = true;
+      swap_cause = ETN_SWAP_NONE;
+      return due;
+    }
+
+    // next orbit whose boundary leaves room for the writes before it
+    uint32_t orbit_ahead(int64_t room = 2 * kSwapMargin) const {
+      int64_t n = b.crossing() + room;
+      return static_cast<uint32_t>(n / kBankOrbit + 1);
+    }
+
+    // ---------------------------------------------------------------------------
+    // Word check
+    // ---------------------------------------------------------------------------
+    void leave_out(int64_t from, int64_t to) { unsure.push_back({from, to}); }
+
+    void word_fault(int64_t n, const std::string& text) {
+      ++word_faults;
+      if (word_faults <= kWordReports) b.fail("bank words: crossing " + std::to_string(n) + ": " + text);
+    }
+
+    void check_words(const std::string& segment) {
+      const auto& observed = b.checker_.observed();
+      uint64_t before = words_checked;
+      for (size_t index = 0; index < observed.size(); ++index) {
+        if (!observed[index].first) continue;
+        int64_t n = static_cast<int64_t>(index);
+        bool skip = false;
+        for (const auto& range : unsure) skip = skip || (n >= range.first && n <= range.second);
+        if (skip) continue;
+        const auto& word = observed[index].second;
+        View expected = view(n);
+        int bank = static_cast<int>(Checker::field(word, kBankBit, 1));
+        bool model = Checker::field(word, kModelBit, 1) != 0;
+        bool defined = expected.valid[static_cast<size_t>(expected.bank)];
+        ++words_checked;
+        ++words_of_bank[static_cast<size_t>(bank)];
+        if (bank != expected.bank)
+          word_fault(n, "BANK " + std::to_string(bank) + ", expected " + std::to_string(expected.bank));
+        if (model != defined)
+          word_fault(n, "MODEL " + std::to_string(model) + ", expected " + std::to_string(defined) + " for bank " +
+                            std::to_string(expected.bank));
+        if (!defined || bank != expected.bank) continue;
+
+        // features as evaluated
+        std::vector<int16_t> features(ETN_FEATURES, 0);
+        uint64_t status = Checker::field(word, kStatusLsb, 3);
+        if (Checker::field(word, kPlayBit, 1)) {
+          auto found = played.find(n);
+          if (found == played.end()) {
+            ++words_unscored;
+            continue;
+          }
+          std::copy(found->second.begin(), found->second.begin() + ETN_FEATURES, features.begin());
+        } else if (status == etn::kStatusValid) {
+          features = b.events_.lines()[b.stream_.line_of(n)].features;
+        }
+
+        int image = expected.image[static_cast<size_t>(bank)];
+        std::array<int32_t, 4> scores = scorers[static_cast<size_t>(image)]->scores(features);
+        uint8_t classes = scorers[static_cast<size_t>(image)]->class_bits(scores);
+        ++words_scored;
+        for (int c = 0; c < 4; ++c) {
+          uint64_t seen = Checker::field(word, kScoreLsb + 18 * c, 18);
+          uint64_t want = static_cast<uint32_t>(scores[static_cast<size_t>(c)]) & 0x3FFFFu;
+          if (seen != want)
+            word_fault(n, "SCORE" + std::to_string(c) + " " + hex(seen) + ", image " + std::to_string(image) +
+                              " of bank " + std::to_string(bank) + " gives " + hex(want));
+        }
+        if (Checker::field(word, kClassLsb, 4) != classes)
+          word_fault(n, "CLASS " + hex(Checker::field(word, kClassLsb, 4)) + ", image " + std::to_string(image) +
+                            " gives " + hex(classes));
+
+        // the same event on the other bank, when that bank holds another model
+        int other = expected.image[static_cast<size_t>(1 - bank)];
+        if (expected.valid[static_cast<size_t>(1 - bank)] && other >= 0 && other != image) {
+          std::array<int32_t, 4> alt = scorers[static_cast<size_t>(other)]->scores(features);
+          if (alt != scores) ++words_disagree;
+        }
+      }
+      std::printf("note: %s: %s: %llu words compared with the bank account, %llu scored on the image of their bank, "
+                  "%llu of them score otherwise on the other bank, %llu playback words without features\n",
+                  b.options_.test.c_str(), segment.c_str(), static_cast<unsigned long long>(words_checked - before),
+                  static_cast<unsigned long long>(words_scored), static_cast<unsigned long long>(words_disagree),
+                  static_cast<unsigned long long>(words_unscored));
+    }
+
+    // the words on both sides of a boundary, by name
+    void expect_word_bank(int64_t n, int bank, const std::string& what) {
+      const auto& observed = b.checker_.observed();
+      if (n < 0 || static_cast<size_t>(n) >= observed.size() || !observed[static_cast<size_t>(n)].first) {
+        b.fail(what + ": no word of crossing " + std::to_string(n));
+        return;
+      }
+      int seen = static_cast<int>(Checker::field(observed[static_cast<size_t>(n)].second, kBankBit, 1));
+      if (seen != bank)
+        b.fail(what + ": crossing " + std::to_string(n) + " took bank " + std::to_string(seen) + ", expected " +
+               std::to_string(bank));
+    }
+
+    void end_run(const std::string& name) {
+      run_to(std::max<int64_t>(b.crossing() + 20, static_cast<int64_t>(b.options_.crossings)));
+      b.finish();
+      check_words("run");
+      std::printf("note: %s: %llu words of bank 0 and %llu of bank 1, %llu placed register reads compared\n",
+                  name.c_str(), static_cast<unsigned long long>(words_of_bank[0]),
+                  static_cast<unsigned long long>(words_of_bank[1]), static_cast<unsigned long long>(probes_done));
+      if (word_faults > kWordReports)
+        b.fail("bank words: " + std::to_string(word_faults) + " faults in all");
+    }
+
+    // ===========================================================================
+    // Common start
+    // ===========================================================================
+    // The first load after reset goes to bank 1, the shadow of bank 0, and is
+    // activated at once because neither bank is valid. The stream then locks
+    // with RUN set, so every crossing takes bank 1.
+    void begin_with_model() {
+      b.write(ETN_ORBIT_LEN, kBankOrbit);
+      load_shadow(b.good_load());
+      set_run(true);
+      start_stream();
+    }
+
+    // ===========================================================================
+    // Swap under traffic
+    // ===========================================================================
+    // Two models that score differently are swapped at orbit boundaries, back
+    // and forth, with the shadow reloaded between swaps on the reduced builds.
+    // STATUS and IRQ_STATUS are read on both sides of each boundary.
+    uint64_t timed_swap(uint64_t due, int pass, int64_t n, const std::string& what) {
+      int before = active;
+      uint32_t status_before = bank_bits();
+      swapped(n);
+      uint32_t status_after = bank_bits();
+      std::vector<Access> plan;
+      switch (pass % 3) {
+        case 0:
+          plan.push_back(read_at(due, ETN_STATUS, status_before, kBankFields, "still pending in the boundary cycle"));
+          plan.push_back(read_at(due + 2, ETN_IRQ_STATUS, ETN_IRQ_SWAP_DONE, kIrqSwap, "SWAP_DONE two cycles on"));
+          break;
+        case 1:
+          plan.push_back(read_at(due + 1, ETN_STATUS, status_after, kBankFields, "swapped one cycle on"));
+          plan.push_back(read_at(due + 3, ETN_IRQ_STATUS, ETN_IRQ_SWAP_DONE, kIrqSwap, "SWAP_DONE three cycles on"));
+          break;
+        default:
+          plan.push_back(read_at(due - 1, ETN_STATUS, status_before, kBankFields, "pending before the boundary"));
+          plan.push_back(read_at(due + 1, ETN_IRQ_STATUS, 0, kIrqSwap, "SWAP_DONE still clear one cycle on"));
+          plan.push_back(read_at(due + 3, ETN_STATUS, status_after, kBankFields, "swapped three cycles on"));
+          break;
+      }
+      run_plan(plan, what);
+      std::printf("note: %s: bank %d to bank %d at cycle %llu, crossing %lld, STATUS and IRQ_STATUS read at offsets "
+                  "of pass %d\n",
+                  what.c_str(), before, active, static_cast<unsigned long long>(due), static_cast<long long>(n), pass % 3);
+      return due;
+    }
+
+    void test_swap() {
+      bool reduced = ETN_FEATURES < 64 || ETN_DEPTH != 6;
+      int swaps = reduced ? 6 : 2;
+      begin_with_model();
+      run_to(12);
+      load_shadow(b.second_load("second model in the shadow"));
+      std::vector<std::vector<uint8_t>> reloads = {extra_image(1), extra_image(2), b.image_, b.second_image_};
+
+      for (int i = 0; i < swaps; ++i) {
+        uint32_t orbit = orbit_ahead();
+        uint64_t due = request_swap(orbit, orbit);
+        int64_t n = static_cast<int64_t>(orbit) * kBankOrbit;
+        int old = active;
+        timed_swap(due, i, n, "swap " + std::to_string(i));
+        run_to(n + 10);
+        expect_word_bank(n - 1, old, "swap " + std::to_string(i) + ", last crossing of the old orbit");
+        expect_word_bank(n, active, "swap " + std::to_string(i) + ", first crossing of the new orbit");
+        clear_swap_irq();
+
+        // a new model in the shadow before the next swap, on the reduced builds
+        if (reduced && i + 1 < swaps && i % 2 == 1) {
+          LoadSpec spec = spec_of(reloads[static_cast<size_t>(i / 2) % reloads.size()],
+                                  i % 4 == 1 ? kThirdBase : kFourthBase, "reload of the shadow after swap " +
+                                  std::to_string(i));
+          load_shadow(spec);
+        }
+      }
+      end_run("swap");
+      if (words_disagree < 20)
+        b.fail("swap: " + std::to_string(words_disagree) + " words score otherwise on the other bank, the two models "
+               "do not disagree enough to show a wrong bank");
+    }
+
+    // ===========================================================================
+    // Shadow load beside full-rate triggers and a full-mode spy
+    // ===========================================================================
+    void test_shadow_load() {
+      // Class 0 of both models has the lowest threshold, so every unmasked valid
+      // crossing sets trigger bit 0 at prescale 1.
+      auto full_rate = [&](std::vector<uint8_t> image) {
+        set_bits(image.data(), 2 * 128, 18, 0x20000u);
+        refresh_crc(image);
+        return image;
+      };
+      std::vector<uint8_t> first = full_rate(b.image_);
+      std::vector<uint8_t> second = full_rate(b.second_image_);
+
+      b.mem_.set_write_latency(kSpyLatency);
+      b.mem_.set_write_backpressure(0, 0, 0);
+      b.write(ETN_ORBIT_LEN, kBankOrbit);
+      load_shadow(spec_of(first, kImageBase, "first model"));
+      set_run(true);
+      start_stream();
+      etn::SpyRegs regs;
+      regs.enable = true;
+      regs.base = kSpyBase;
+      regs.stride = 16u * static_cast<uint32_t>(beats() + 1);
+      regs.lines = 16;
+      regs.frames = 8;
+      regs.stat_base = kSpyStat;
+      b.spy_program(regs);
+      b.spy_control(regs);
+      run_to(b.crossing() + 20);
+
+      int64_t from = b.crossing() + 1;
+      load_shadow(spec_of(second, kSecondBase, "shadow load at full rate"));
+      int64_t to = b.crossing();
+      uint64_t load_time = b.commit_cycle_ - b.load_cycle_;
+      run_to(to + 20);
+      b.spy_drain();
+
+      // every word of the load: valid, unmasked, bank 1 and trigger bit 0
+      const auto& observed = b.checker_.observed();
+      uint64_t during = 0;
+      for (int64_t n = from; n <= to; ++n) {
+        if (static_cast<size_t>(n) >= observed.size() || !observed[static_cast<size_t>(n)].first) {
+          b.fail("shadow_load: no word of crossing " + std::to_string(n));
+          continue;
+        }
+        const auto& word = observed[static_cast<size_t>(n)].second;
+        bool good = Checker::field(word, kStatusLsb, 3) == 0 && Checker::field(word, kRunBit, 1) &&
+                    Checker::field(word, kModelBit, 1) && Checker::field(word, kBankBit, 1) == 1 &&
+                    (Checker::field(word, kTrigLsb, 4) & 1);
+        if (!good) b.fail("shadow_load: crossing " + std::to_string(n) + " during the load is masked, invalid or "
+                          "without trigger bit 0");
+        ++during;
+      }
+      const etn::SpyStats& stats = b.spy_.stats();
+      std::printf("note: shadow_load: load time %llu cycles, %llu crossings during the load all triggered on bank 1, "
+                  "spy %llu frames, %llu lines compared, %llu truncated, %llu skipped\n",
+                  static_cast<unsigned long long>(load_time), static_cast<unsigned long long>(during),
+                  static_cast<unsigned long long>(stats.done), static_cast<unsigned long long>(stats.lines_compared),
+                  static_cast<unsigned long long>(stats.truncated), static_cast<unsigned long long>(stats.skipped));
+      if (stats.truncated || stats.skipped || stats.lines_compared != stats.admitted)
+        b.fail("shadow_load: spy frames truncated or skipped, or lines left uncompared");
+      if (during < 100) b.fail("shadow_load: fewer than 100 crossings during the load");
+
+      // the loaded model is then swapped in
+      uint32_t orbit = orbit_ahead();
+      uint64_t due = request_swap(orbit, orbit);
+      timed_swap(due, 1, static_cast<int64_t>(orbit) * kBankOrbit, "swap after the shadow load");
+      end_run("shadow_load");
+    }
+
+    // ===========================================================================
+    // LOAD in the cycle after a swap
+    // ===========================================================================
+    // The load targets the bank that the last crossing of the old orbit still
+    // reads, so it waits until cycle T_SCORE of that crossing has passed. STATUS
+    // is read every other cycle, at even offsets in one round and odd in the
+    // next, so each cycle from the LOAD to s + 3 is read once. A third round
+    // has a SWAP during the wait, and a fourth an ABORT during the wait.
+    void test_load_after_swap() {
+      begin_with_model();
+      run_to(12);
+      load_shadow(b.second_load("second model in the shadow"));
+      measure_lag();
+      std::vector<std::vector<uint8_t>> next = {extra_image(3), b.image_, extra_image(4), b.second_image_};
+
+      for (int round = 0; round < 4; ++round) {
+        std::string label = "load_after_swap round " + std::to_string(round);
+        uint32_t orbit = orbit_ahead(30);
+        int64_t n = static_cast<int64_t>(orbit) * kBankOrbit;
+        uint64_t due = request_swap(orbit, orbit);
+        bool aborted = round == 3;
+        LoadSpec spec = spec_of(next[static_cast<size_t>(round)], round % 2 ? kThirdBase : kFourthBase, label);
+        if (aborted) spec.forced_cause = ETN_CAUSE_ABORT;
+        stage_load(spec);
+        int image = image_id(spec.image);
+
+        // bank account after the swap and the LOAD
+        uint32_t before_swap = bank_bits();
+        swapped(n);
+        int target = 1 - active;
+        uint64_t w = due + 1;
+        uint64_t d = due - kPhases + static_cast<uint64_t>(t_score);
+        uint64_t s = std::max(w, d + 1);
+        uint32_t after_swap = bank_bits();
+        loaded(target, w);
+        uint32_t after_load = bank_bits();
+        uint32_t load_busy_cause = ETN_SWAP_LOAD_BUSY << 16;
+
+        std::vector<Access> plan;
+        plan.push_back(write_at(w, ETN_CTRL, ctrl(ETN_CTRL_LOAD), "LOAD one cycle after the swap"));
+        uint64_t abort_at = w + 10;
+        uint64_t swap_at = w + 6;
+        if (aborted) plan.push_back(write_at(abort_at, ETN_CTRL, ctrl(ETN_CTRL_ABORT), "ABORT in the wait"));
+        if (round == 2) plan.push_back(write_at(swap_at, ETN_CTRL, ctrl(ETN_CTRL_SWAP), "SWAP in the wait"));
+        plan.push_back(read_at(due - 1 - static_cast<uint64_t>(round % 2), ETN_STATUS, before_swap, kBankFields,
+                               "before the swap"));
+        uint64_t last = aborted ? abort_at + 6 : s + 3;
+        for (uint64_t r = w + static_cast<uint64_t>(round % 2); r <= last; r += 2) {
+          uint32_t expect = r <= w ? after_swap | ETN_STATUS_MODEL_OK : after_load | ETN_STATUS_BUSY;
+          uint32_t mask = kBankFields | kLoadFields;
+          if (r > w && r <= s) expect |= ETN_STATUS_LOAD_WAIT;
+          if (round == 2 && r > swap_at) expect = (expect & ~kSwapField) | load_busy_cause;
+          if (aborted && r > abort_at) {
+            bool draining = r <= abort_at + 2;
+            expect = (after_load & ~kLoadFields) | (draining ? ETN_STATUS_BUSY | ETN_STATUS_DRAIN : 0) |
+                     (draining ? 0 : ETN_CAUSE_ABORT << 4);
+            mask = kBankFields | ETN_STATUS_MODEL_OK | ETN_STATUS_BUSY | ETN_STATUS_DRAIN | (draining ? 0 : kCauseField);
+          }
+          plan.push_back(read_at(r, ETN_STATUS, expect, mask, "STATUS " + std::to_string(r - w) + " cycles after LOAD"));
+        }
+        if (aborted) plan.push_back(read_at(last + 2, ETN_IRQ_STATUS, ETN_IRQ_LOAD_ERR, kIrqLoad, "LOAD_ERR after ABORT"));
+        run_plan(plan, label);
+        if (round == 2) swap_cause = ETN_SWAP_LOAD_BUSY;
+
+        b.finish_load();
+        std::printf("note: %s: swap in cycle %llu, LOAD in %llu, T_SCORE of the last crossing of bank %d in %llu, "
+                    "start s = %llu, wait %llu cycles (T_SCORE - 10 = %d)\n",
+                    label.c_str(), static_cast<unsigned long long>(due), static_cast<unsigned long long>(w), target,
+                    static_cast<unsigned long long>(d), static_cast<unsigned long long>(s),
+                    static_cast<unsigned long long>(s - w), t_score - kPhases);
+        if (aborted) {
+          if (b.mem_.loader_requests())
+            b.fail(label + ": " + std::to_string(b.mem_.loader_requests()) + " reads issued by a load aborted in its wait");
+        } else {
+          check_first_read(s, label);
+          if (!b.mem_.loader_request_starts().empty())
+            std::printf("note: %s: first loader AR in cycle %llu, s + %lld\n", label.c_str(),
+                        static_cast<unsigned long long>(b.mem_.loader_request_starts().front()),
+                        static_cast<long long>(b.mem_.loader_request_starts().front() - s));
+          committed(target, image, b.mem_.watch_cycle(), false);
+        }
+        clear_swap_irq();
+        run_to(b.crossing() + 3);
+      }
+
+      // the aborted round leaves the shadow invalid, so a SWAP is refused
+      expect_status(bank_bits(), kBankFields, "after the aborted load");
+      end_run("load_after_swap");
+    }
+
+    // ===========================================================================
+    // First load after reset
+    // ===========================================================================
+    // Neither bank is valid after reset, so the first commit activates its bank
+    // without a SWAP: before the lock at once (every cycle is a boundary), and
+    // after it at the next crossing boundary, with RUN clear or set.
+    void test_first_load() {
+      measure_lag();
+      struct Case {
+        bool before_lock;
+        bool run_set;
+        int phase;  // phase of t + 3 once locked
+        int pass;
+      };
+      const Case cases[] = {{true, false, 0, 0}, {true, false, 0, 1}, {false, false, 3, 0},
+                            {false, false, 9, 1}, {false, true, 0, 0}, {false, true, 6, 1}};
+      int index = 0;
+      for (const Case& item : cases) {
+        std::string label = "first_load case " + std::to_string(index++);
+        if (index > 1) {
+          reset_now(6);
+          measure_lag();
+        }
+        b.write(ETN_ORBIT_LEN, kBankOrbit);
+        if (item.run_set) set_run(true);
+        if (!item.before_lock) {
+          start_stream();
+          run_to(5);
+        }
+        LoadSpec spec = b.good_load();
+        spec.label = label;
+        int image = image_id(spec.image);
+        b.begin_load(spec);
+        hold_trailer(spec);
+        uint64_t t = cycle_after(kHoldAhead);
+        if (!item.before_lock) t = trailer_for_phase(t, item.phase);
+        uint64_t a = activation_cycle(t);
+        b.mem_.release_beat(t);
+
+        // before, at and after the activation
+        uint32_t idle = (ETN_CAUSE_OK << 4) | ETN_STATUS_MODEL_OK | ETN_STATUS_VALID(1);
+        uint32_t mask = kBankFields | kLoadFields | kCauseField;
+        uint32_t busy_mask = kBankFields | kLoadFields;
+        std::vector<Access> plan;
+        if (item.pass == 0) {
+          plan.push_back(read_at(t + 1, ETN_STATUS, ETN_STATUS_BUSY, busy_mask, "t + 1"));
+          plan.push_back(read_at(a, ETN_STATUS, idle, mask, "activation cycle a"));
+          plan.push_back(read_at(a + 2, ETN_STATUS, idle | ETN_STATUS_ACTIVE, mask, "a + 2"));
+        } else if (a - 1 == t + 2) {
+          plan.push_back(read_at(a - 1, ETN_STATUS, ETN_STATUS_BUSY, busy_mask, "commit cycle t + 2, a - 1"));
+          plan.push_back(read_at(a + 1, ETN_STATUS, idle | ETN_STATUS_ACTIVE, mask, "a + 1"));
+        } else {
+          plan.push_back(read_at(a - 1, ETN_STATUS, idle, mask, "a - 1"));
+          plan.push_back(read_at(a + 1, ETN_STATUS, idle | ETN_STATUS_ACTIVE, mask, "a + 1"));
+        }
+        run_plan(plan, label);
+        check_trailer(t, label);
+        b.finish_load();
+        loaded(1, b.load_cycle_);
+        committed(1, image, t, true);
+        std::printf("note: %s: trailer in cycle %llu, activation in cycle %llu (t + %llu)%s\n", label.c_str(),
+                    static_cast<unsigned long long>(t), static_cast<unsigned long long>(a),
+                    static_cast<unsigned long long>(a - t), item.before_lock ? ", before the lock" : "");
+
+        if (item.before_lock) {
+          set_run(true);
+          start_stream();
+        }
+        run_to(b.crossing() + 6);
+        if (!item.before_lock) {
+          int64_t n = crossing_at(a);
+          expect_word_bank(n - 1, 0, label + ", crossing before the activation");
+          expect_word_bank(n, 1, label + ", crossing of the activation");
+        }
+        if (!run) set_run(true);
+        run_to(b.crossing() + 30);
+      }
+      end_run("first_load");
+    }
+
+    // ===========================================================================
+    // Reload with RUN cleared
+    // ===========================================================================
+    // The load sequence run with RUN clear: the commit activates the loaded bank
+    // at the next crossing boundary, and every crossing after the RUN write
+    // that follows MODEL_OK takes it.
+    void test_reload_run_clear() {
+      begin_with_model();
+      run_to(12);
+      load_shadow(b.second_load("second model in the shadow"));
+      measure_lag();
+      std::vector<std::vector<uint8_t>> next = {extra_image(5), extra_image(6), b.image_};
+      for (int round = 0; round < 3; ++round) {
+        std::string label = "reload with RUN clear, round " + std::to_string(round);
+        run_to(b.crossing() + 8);
+        set_run(false);
+        LoadSpec spec = spec_of(next[static_cast<size_t>(round)], round % 2 ? kThirdBase : kFourthBase, label);
+        int image = image_id(spec.image);
+        int target = 1 - active;
+        b.begin_load(spec);
+        loaded(target, b.load_cycle_);
+        hold_trailer(spec);
+        uint64_t t = trailer_for_phase(cycle_after(kHoldAhead), round * 4 % kPhases);
+        uint64_t a = activation_cycle(t);
+        b.mem_.release_beat(t);
+        uint32_t before = bank_bits();
+        committed(target, image, t, true);
+        uint32_t after = bank_bits();
+        uint32_t old_active = before | ETN_STATUS_VALID(target);
+        uint64_t early = static_cast<uint64_t>(round % 2);
+        std::vector<Access> plan;
+        plan.push_back(read_at(a - early, ETN_STATUS, old_active, kBankFields, "old bank active up to a"));
+        plan.push_back(read_at(a + 2 - early, ETN_STATUS, after, kBankFields, "loaded bank active after a"));
+        run_plan(plan, label);
+        check_trailer(t, label);
+        b.finish_load();
+
+        // poll MODEL_OK, then RUN
+        b.wait_until([&] { return (b.read(ETN_STATUS) & ETN_STATUS_MODEL_OK) != 0; }, kAccessLimit, "MODEL_OK");
+        AxilWrite run_write = b.write(ETN_CTRL, ctrl(ETN_CTRL_RUN));
+        run = true;
+        int64_t n = crossing_at(a);
+        run_to(b.crossing() + 4);
+        expect_word_bank(n - 1, 1 - target, label + ", crossing before the activation");
+        expect_word_bank(n, target, label + ", crossing of the activation");
+        int64_t first_run = first_from(run_write.accept_cycle + 1);
+        expect_word_bank(first_run, target, label + ", first crossing with RUN set");
+        std::printf("note: %s: trailer in cycle %llu, bank %d active from crossing %lld, RUN set from crossing %lld\n",
+                    label.c_str(), static_cast<unsigned long long>(t), target, static_cast<long long>(n),
+                    static_cast<long long>(first_run));
+      }
+      end_run("reload_run_clear");
+    }
+
+    // ===========================================================================
+    // Refusals and cancellation
+    // ===========================================================================
+    // A CTRL write at a planned cycle w, with STATUS and IRQ_STATUS read in one
+    // of three patterns: w and w + 2, w + 1 and w + 3, or w + 1 (IRQ_STATUS)
+    // and w + 3, so that the cycle of the change is seen on both sides.
+    void refuse(uint32_t command, uint32_t cause, int pass, const std::string& what) {
+      clear_swap_irq();
+      uint32_t before = bank_bits();
+      if (pass == 0 && ((before >> 16) & 0xFu) == cause)
+        throw std::logic_error(what + ": SWAP_CAUSE already reads the cause, pass 0 shows nothing");
+      swap_cause = cause;
+      if (cause == ETN_SWAP_ABORT) pending = false;
+      uint32_t after = bank_bits();
+      uint64_t w = cycle_after(kPlanLead);
+      std::vector<Access> plan;
+      plan.push_back(write_at(w, ETN_CTRL, ctrl(command), what));
+      if (pass == 0) {
+        plan.push_back(read_at(w, ETN_STATUS, before, kBankFields, "STATUS in the write cycle"));
+        plan.push_back(read_at(w + 2, ETN_IRQ_STATUS, ETN_IRQ_SWAP_ERR, kIrqSwap, "SWAP_ERR at w + 2"));
+      } else if (pass == 1) {
+        plan.push_back(read_at(w + 1, ETN_STATUS, after, kBankFields, "STATUS at w + 1"));
+        plan.push_back(read_at(w + 3, ETN_IRQ_STATUS, ETN_IRQ_SWAP_ERR, kIrqSwap, "SWAP_ERR at w + 3"));
+      } else {
+        plan.push_back(read_at(w + 1, ETN_IRQ_STATUS, 0, kIrqSwap, "SWAP_ERR still clear at w + 1"));
+        plan.push_back(read_at(w + 3, ETN_STATUS, after, kBankFields, "STATUS at w + 3"));
+      }
+      run_plan(plan, what);
+    }
+
+    void test_refusals() {
+      b.write(ETN_ORBIT_LEN, kBankOrbit);
+      measure_lag();
+
+      // before the lock: UNLOCKED, and WITH_LOAD on the first load
+      refuse(ETN_CTRL_SWAP, ETN_SWAP_UNLOCKED, 0, "SWAP before the lock");
+      LoadSpec first = b.good_load();
+      first.label = "first load with SWAP in its write";
+      int first_image = image_id(first.image);
+      stage_load(first);
+      loaded(1, cycle_after(kPlanLead));
+      refuse(ETN_CTRL_LOAD | ETN_CTRL_SWAP, ETN_SWAP_WITH_LOAD, 0, first.label);
+      b.finish_load();
+      committed(1, first_image, b.mem_.watch_cycle(), true);
+      refuse(ETN_CTRL_SWAP, ETN_SWAP_UNLOCKED, 1, "SWAP before the lock, pass 1");
+      refuse(ETN_CTRL_SWAP, ETN_SWAP_UNLOCKED, 2, "SWAP before the lock, pass 2");
+      expect_status(bank_bits(), kBankFields, "after the first load");
+
+      // locked, no valid shadow
+      set_run(true);
+      start_stream();
+      run_to(4);
+      for (int pass = 0; pass < 3; ++pass)
+        refuse(ETN_CTRL_SWAP, ETN_SWAP_NO_SHADOW, pass, "SWAP with no valid shadow, pass " + std::to_string(pass));
+
+      // WITH_LOAD on a load of the shadow, then LOAD_BUSY while its trailer is held
+      LoadSpec second = b.second_load("shadow load with SWAP in its write");
+      int second_image = image_id(second.image);
+      stage_load(second);
+      loaded(0, cycle_after(kPlanLead));
+      refuse(ETN_CTRL_LOAD | ETN_CTRL_SWAP, ETN_SWAP_WITH_LOAD, 1, second.label);
+      hold_trailer(second);
+      refuse(ETN_CTRL_SWAP, ETN_SWAP_LOAD_BUSY, 0, "SWAP during a load");
+      refuse(ETN_CTRL_LOAD | ETN_CTRL_SWAP, ETN_SWAP_WITH_LOAD, 2, "LOAD and SWAP during a load");
+      refuse(ETN_CTRL_SWAP, ETN_SWAP_LOAD_BUSY, 1, "SWAP during a load, pass 1");
+      refuse(ETN_CTRL_SWAP, ETN_SWAP_LOAD_BUSY, 2, "SWAP during a load, pass 2");
+
+      // SWAP in the commit cycle t + 2 is refused, and one after it is taken
+      {
+        b.write(ETN_SWAP_ORBIT, orbit_now() + kFarAhead);
+        clear_swap_irq();
+        uint64_t t = cycle_after(kHoldAhead + 4);
+        b.mem_.release_beat(t);
+        uint64_t taken = t + 2 + write_gap();
+        swap_cause = ETN_SWAP_LOAD_BUSY;
+        valid[0] = true;
+        uint32_t refused = bank_bits();
+        pending = true;
+        swap_cause = ETN_SWAP_NONE;
+        uint32_t accepted = bank_bits();
+        std::vector<Access> plan;
+        plan.push_back(write_at(t + 2, ETN_CTRL, ctrl(ETN_CTRL_SWAP), "SWAP in the commit cycle"));
+        plan.push_back(write_at(taken, ETN_CTRL, ctrl(ETN_CTRL_SWAP), "SWAP after the commit"));
+        plan.push_back(read_at(t + 3, ETN_STATUS, refused | ETN_STATUS_MODEL_OK, kBankFields | kLoadFields,
+                               "commit made, SWAP refused"));
+        plan.push_back(read_at(taken + 2, ETN_STATUS, accepted, kBankFields, "swap pending"));
+        plan.push_back(read_at(taken + 4, ETN_IRQ_STATUS, ETN_IRQ_SWAP_ERR, kIrqSwap, "SWAP_ERR of the refusal"));
+        run_plan(plan, "SWAP around the commit");
+        check_trailer(t, "SWAP around the commit");
+        b.finish_load();
+        committed(0, second_image, t, false);
+      }
+
+      // a pending swap far ahead: SWAP refused, a boundary passes, LOAD refused
+      for (int pass = 0; pass < 3; ++pass)
+        refuse(ETN_CTRL_SWAP, ETN_SWAP_PENDING, pass, "SWAP while a swap is pending, pass " + std::to_string(pass));
+      run_to(static_cast<int64_t>(orbit_now() + 1) * kBankOrbit + 2);
+      expect_status(bank_bits(), kBankFields, "far swap still pending after a boundary");
+      {
+        LoadSpec refused = spec_of(extra_image(7), kThirdBase, "LOAD while a swap is pending");
+        refused.forced_cause = ETN_CAUSE_SWAP;
+        stage_load(refused);
+        uint64_t w = cycle_after(kPlanLead);
+        uint32_t bank = bank_bits();
+        uint32_t mask = kBankFields | kLoadFields | kCauseField;
+        std::vector<Access> plan;
+        plan.push_back(write_at(w, ETN_CTRL, ctrl(ETN_CTRL_LOAD), refused.label));
+        plan.push_back(read_at(w + 1, ETN_STATUS, bank | ETN_STATUS_BUSY | ETN_STATUS_DRAIN,
+                               kBankFields | kLoadFields, "BUSY and DRAIN at w + 1"));
+        plan.push_back(read_at(w + 3, ETN_STATUS, bank | (ETN_CAUSE_SWAP << 4), mask, "cause SWAP at w + 3"));
+        plan.push_back(read_at(w + 5, ETN_IRQ_STATUS, ETN_IRQ_LOAD_ERR, kIrqLoad, "LOAD_ERR"));
+        run_plan(plan, refused.label);
+        b.finish_load();
+        if (b.mem_.loader_requests()) b.fail(refused.label + ": reads issued");
+      }
+
+      // ABORT with SWAP cancels the pending swap, and alone with nothing pending
+      // does nothing
+      refuse(ETN_CTRL_ABORT | ETN_CTRL_SWAP, ETN_SWAP_ABORT, 0, "ABORT and SWAP with a swap pending");
+      {
+        clear_swap_irq();
+        uint64_t w = cycle_after(kPlanLead);
+        std::vector<Access> plan;
+        plan.push_back(write_at(w, ETN_CTRL, ctrl(ETN_CTRL_ABORT | ETN_CTRL_SWAP), "ABORT and SWAP with nothing pending"));
+        plan.push_back(read_at(w + 1, ETN_STATUS, bank_bits(), kBankFields | kLoadFields, "nothing changed"));
+        plan.push_back(read_at(w + 3, ETN_IRQ_STATUS, 0, kIrqSwap, "no SWAP_ERR"));
+        run_plan(plan, "ABORT and SWAP with nothing pending");
+      }
+
+      // SWAP_ORBIT more than 2^31 orbits behind is ahead: pending until ABORT
+      for (int pass = 1; pass < 3; ++pass) {
+        uint32_t behind = orbit_now() - kHalfRange - 5;
+        b.write(ETN_SWAP_ORBIT, pass == 1 ? behind : orbit_now() + kFarAhead);
+        clear_swap_irq();
+        uint64_t w = cycle_after(kPlanLead);
+        uint32_t was = bank_bits();
+        pending = true;
+        swap_cause = ETN_SWAP_NONE;
+        std::vector<Access> plan;
+        plan.push_back(write_at(w, ETN_CTRL, ctrl(ETN_CTRL_SWAP), "SWAP far ahead"));
+        plan.push_back(read_at(w, ETN_STATUS, was, kBankFields, "not pending in the write cycle"));
+        plan.push_back(read_at(w + 2, ETN_STATUS, bank_bits(), kBankFields, "pending from w + 1"));
+        run_plan(plan, "SWAP_ORBIT far ahead, pass " + std::to_string(pass));
+        run_to(static_cast<int64_t>(orbit_now() + 1) * kBankOrbit + 2);
+        expect_status(bank_bits(), kBankFields, "far swap still pending after a boundary");
+        refuse(ETN_CTRL_ABORT, ETN_SWAP_ABORT, pass, "ABORT of a far swap, pass " + std::to_string(pass));
+      }
+
+      // SWAP_ORBIT at or behind the count swaps at the next boundary
+      for (int pass = 0; pass < 2; ++pass) {
+        if (b.crossing() % kBankOrbit > static_cast<int64_t>(kBankOrbit) - 2 * kSwapMargin)
+          run_to((b.crossing() / kBankOrbit + 1) * kBankOrbit + 1);
+        uint32_t orbit = orbit_now() + 1;
+        uint32_t value = pass == 0 ? 0 : orbit - kHalfRange + 1;
+        uint64_t due = request_swap(orbit, value);
+        int64_t n = static_cast<int64_t>(orbit) * kBankOrbit;
+        timed_swap(due, pass, n, "SWAP_ORBIT " + hex(value) + " behind orbit " + std::to_string(orbit));
+        run_to(n + 10);
+        expect_word_bank(n - 1, 1 - active, "swap at the next boundary, last crossing before it");
+        expect_word_bank(n, active, "swap at the next boundary, first crossing");
+      }
+
+      // a commit waiting for its activation: ACTIVATING up to a, taken after it
+      {
+        set_run(false);
+        LoadSpec spec = spec_of(extra_image(8), kFourthBase, "load with RUN clear");
+        int image = image_id(spec.image);
+        int target = 1 - active;
+        b.begin_load(spec);
+        loaded(target, b.load_cycle_);
+        hold_trailer(spec);
+        b.write(ETN_SWAP_ORBIT, orbit_now() + kFarAhead);
+        clear_swap_irq();
+        uint64_t t = trailer_for_phase(cycle_after(kHoldAhead + 4), 1);
+        uint64_t a = activation_cycle(t);
+        b.mem_.release_beat(t);
+        uint32_t start = bank_bits();
+        valid[static_cast<size_t>(target)] = true;
+        swap_cause = ETN_SWAP_ACTIVATING;
+        uint32_t waiting = bank_bits();
+        committed(target, image, t, true);
+        uint32_t activated = bank_bits();
+        pending = true;
+        swap_cause = ETN_SWAP_NONE;
+        uint32_t taken = bank_bits();
+        uint64_t after = a + write_gap();
+        std::vector<Access> plan;
+        plan.push_back(write_at(t + 3, ETN_CTRL, ctrl(ETN_CTRL_SWAP), "SWAP at t + 3"));
+        plan.push_back(write_at(a, ETN_CTRL, ctrl(ETN_CTRL_SWAP), "SWAP in the activation cycle"));
+        plan.push_back(write_at(after, ETN_CTRL, ctrl(ETN_CTRL_SWAP), "SWAP after the activation"));
+        plan.push_back(read_at(t + 3, ETN_STATUS, (start | ETN_STATUS_VALID(target)), kBankFields, "commit made"));
+        plan.push_back(read_at(t + 5, ETN_STATUS, waiting, kBankFields, "ACTIVATING"));
+        plan.push_back(read_at(a + 1, ETN_STATUS, activated, kBankFields, "activated, ACTIVATING again"));
+        plan.push_back(read_at(after + 1, ETN_STATUS, taken, kBankFields, "SWAP taken after a"));
+        run_plan(plan, "SWAP around an activation");
+        check_trailer(t, "SWAP around an activation");
+        b.finish_load();
+        std::printf("note: refusals: trailer in cycle %llu, activation in cycle %llu\n",
+                    static_cast<unsigned long long>(t), static_cast<unsigned long long>(a));
+        refuse(ETN_CTRL_ABORT, ETN_SWAP_ABORT, 0, "ABORT of the swap taken after the activation");
+        set_run(true);
+      }
+
+      // a marker reload at phase 0 is a boundary: the swap is made there. The
+      // markers on the orbit grid are then out of step, so this comes last.
+      {
+        int64_t n = b.crossing() + 12;
+        if (n % kBankOrbit == 0 || n % kBankOrbit > static_cast<int64_t>(kBankOrbit) - 4) n = (n / kBankOrbit + 1) * kBankOrbit + 6;
+        uint32_t orbit = static_cast<uint32_t>(n / kBankOrbit) + 1;
+        b.write(ETN_SWAP_ORBIT, orbit);
+        b.write(ETN_CTRL, ctrl(ETN_CTRL_SWAP));
+        pending = true;
+        swap_cause = ETN_SWAP_NONE;
+        b.stream_.extra_marker(n, 0);
+        timed_swap(cycle0(n), 2, n, "swap at a marker reload");
+        run_to(n + 10);
+        expect_word_bank(n - 1, 1 - active, "marker reload, crossing before it");
+        expect_word_bank(n, active, "marker reload, crossing of the marker");
+      }
+      end_run("refusals");
+    }
+
+    // ===========================================================================
+    // SLVERR in a shadow load
+    // ===========================================================================
+    void test_shadow_slverr() {
+      begin_with_model();
+      run_to(12);
+      LoadSpec spec = b.second_load("shadow load with SLVERR");
+      uint32_t size = static_cast<uint32_t>(spec.image.size());
+      spec.inject_offset = (size / 2) & ~15u;
+      spec.inject_resp = kRespSlverr;
+      spec.need_outstanding = true;
+      int target = 1 - active;
+      b.begin_load(spec);
+      loaded(target, b.load_cycle_);
+      b.finish_load();
+      expect_status(bank_bits() | (ETN_CAUSE_SLVERR << 4), kBankFields | kLoadFields | kCauseField,
+                    "after SLVERR in the shadow load");
+      refuse(ETN_CTRL_SWAP, ETN_SWAP_NO_SHADOW, 1, "SWAP after the failed load");
+      run_to(b.crossing() + 20);
+
+      // a good load then swaps in
+      load_shadow(b.second_load("shadow load after SLVERR"));
+      uint32_t orbit = orbit_ahead();
+      uint64_t due = request_swap(orbit, orbit);
+      timed_swap(due, 1, static_cast<int64_t>(orbit) * kBankOrbit, "swap after the failed load");
+      end_run("shadow_slverr");
+    }
+
+    // ===========================================================================
+    // Meeting points
+    // ===========================================================================
+    void test_meetings() {
+      begin_with_model();
+      run_to(12);
+      load_shadow(b.second_load("second model in the shadow"));
+      measure_lag();
+
+      // SWAP, ABORT and LOAD in the boundary cycle, and ABORT one cycle before
+      const char* const names[] = {"SWAP in the boundary cycle", "SWAP in the boundary cycle, IRQ_STATUS first",
+                                   "ABORT in the boundary cycle", "ABORT one cycle before the boundary",
+                                   "LOAD in the boundary cycle"};
+      for (int item = 0; item < 5; ++item) {
+        std::string what = names[item];
+        if (item == 4) {
+          LoadSpec refused = spec_of(extra_image(9), kThirdBase, what);
+          refused.forced_cause = ETN_CAUSE_SWAP;
+          stage_load(refused);
+        }
+        clear_swap_irq();
+        uint32_t orbit = orbit_ahead(12);
+        int64_t n = static_cast<int64_t>(orbit) * kBankOrbit;
+        uint64_t due = request_swap(orbit, orbit);
+        int old = active;
+        std::vector<Access> plan;
+        if (item <= 1) {
+          swapped(n);
+          swap_cause = ETN_SWAP_PENDING;
+          plan.push_back(write_at(due, ETN_CTRL, ctrl(ETN_CTRL_SWAP), what));
+          uint64_t status_at = item == 0 ? due + 1 : due + 4;
+          uint64_t irq_at = item == 0 ? due + 3 : due + 2;
+          plan.push_back(read_at(status_at, ETN_STATUS, bank_bits(), kBankFields, "swapped, cause PENDING"));
+          plan.push_back(read_at(irq_at, ETN_IRQ_STATUS, kIrqSwap, kIrqSwap, "SWAP_DONE and SWAP_ERR"));
+        } else if (item == 2) {
+          swapped(n);
+          plan.push_back(write_at(due, ETN_CTRL, ctrl(ETN_CTRL_ABORT), what));
+          plan.push_back(read_at(due + 1, ETN_STATUS, bank_bits(), kBankFields, "swapped, cause DONE"));
+          plan.push_back(read_at(due + 3, ETN_IRQ_STATUS, ETN_IRQ_SWAP_DONE, kIrqSwap, "SWAP_DONE alone"));
+        } else if (item == 3) {
+          pending = false;
+          swap_cause = ETN_SWAP_ABORT;
+          plan.push_back(write_at(due - 1, ETN_CTRL, ctrl(ETN_CTRL_ABORT), what));
+          plan.push_back(read_at(due + 1, ETN_STATUS, bank_bits(), kBankFields, "cancelled, no swap"));
+          plan.push_back(read_at(due + 3, ETN_IRQ_STATUS, ETN_IRQ_SWAP_ERR, kIrqSwap, "SWAP_ERR alone"));
+        } else {
+          swapped(n);
+          uint32_t bank = bank_bits();
+          plan.push_back(write_at(due, ETN_CTRL, ctrl(ETN_CTRL_LOAD), what));
+          plan.push_back(read_at(due + 1, ETN_STATUS, bank | ETN_STATUS_BUSY | ETN_STATUS_DRAIN, kBankFields | kLoadFields,
+                                 "swapped, LOAD refused"));
+          plan.push_back(read_at(due + 3, ETN_STATUS, bank | (ETN_CAUSE_SWAP << 4),
+                                 kBankFields | kLoadFields | kCauseField, "cause SWAP"));
+          plan.push_back(read_at(due + 5, ETN_IRQ_STATUS, ETN_IRQ_LOAD_ERR | ETN_IRQ_SWAP_DONE, kIrqSwap | kIrqLoad,
+                                 "LOAD_ERR and SWAP_DONE"));
+        }
+        run_plan(plan, what);
+        if (item == 4) {
+          b.finish_load();
+          if (b.mem_.loader_requests()) b.fail(what + ": reads issued");
+        }
+        run_to(n + 10);
+        expect_word_bank(n - 1, old, what + ", last crossing before the boundary");
+        expect_word_bank(n, active, what + ", crossing of the boundary");
+      }
+
+      // an activation that falls on an orbit boundary
+      {
+        std::string what = "activation in a boundary cycle";
+        set_run(false);
+        LoadSpec spec = spec_of(extra_image(10), kThirdBase, what);
+        int image = image_id(spec.image);
+        int target = 1 - active;
+        b.begin_load(spec);
+        loaded(target, b.load_cycle_);
+        hold_trailer(spec);
+        clear_swap_irq();
+        uint32_t orbit = orbit_ahead(4);
+        int64_t n = static_cast<int64_t>(orbit) * kBankOrbit;
+        uint64_t due = boundary(orbit);
+        uint64_t t = due - 5;
+        if (activation_cycle(t) != due) throw std::logic_error(what + ": activation off the boundary");
+        b.mem_.release_beat(t);
+        int old = active;
+        valid[static_cast<size_t>(target)] = true;
+        uint32_t waiting = bank_bits();
+        committed(target, image, t, true);
+        std::vector<Access> plan;
+        plan.push_back(read_at(due, ETN_STATUS, waiting, kBankFields, "old bank in the boundary cycle"));
+        plan.push_back(read_at(due + 2, ETN_STATUS, bank_bits(), kBankFields, "activated"));
+        plan.push_back(read_at(due + 4, ETN_IRQ_STATUS, 0, kIrqSwap, "no swap interrupt"));
+        run_plan(plan, what);
+        check_trailer(t, what);
+        b.finish_load();
+        run_to(n + 10);
+        expect_word_bank(n - 1, old, what + ", crossing before it");
+        expect_word_bank(n, target, what + ", crossing of the boundary");
+      }
+
+      // RUN written in the commit cycle: the commit takes RUN as it was before
+      for (int variant = 0; variant < 2; ++variant) {
+        bool run_before = variant == 1;
+        std::string what = std::string("RUN ") + (run_before ? "cleared" : "set") + " in the commit cycle";
+        set_run(run_before);
+        LoadSpec spec = spec_of(extra_image(12 + static_cast<uint64_t>(variant)), kFourthBase, what);
+        int image = image_id(spec.image);
+        int target = 1 - active;
+        b.begin_load(spec);
+        loaded(target, b.load_cycle_);
+        hold_trailer(spec);
+        uint64_t t = trailer_for_phase(cycle_after(kHoldAhead + 4), 5);
+        uint64_t a = activation_cycle(t);
+        b.mem_.release_beat(t);
+        committed(target, image, t, !run_before);
+        uint32_t data = (b.rw_[ETN_CTRL] & kCtrlRw & ~ETN_CTRL_RUN) | (run_before ? 0 : ETN_CTRL_RUN);
+        std::vector<Access> plan;
+        plan.push_back(write_at(t + 2, ETN_CTRL, data, what));
+        plan.push_back(read_at(a + 1, ETN_STATUS, bank_bits(), kBankFields, run_before ? "no activation" : "activated"));
+        run_plan(plan, what);
+        run = !run_before;
+        check_trailer(t, what);
+        b.finish_load();
+        run_to(b.crossing() + 12);
+      }
+
+      // LOAD from t + 3 to a: the bank active until a is the target, and the
+      // load waits for the last crossing that took it. Both loads carry one
+      // image at one base, so the testbench sees a second load of the same lines.
+      for (int instance = 0; instance < 2; ++instance) {
+        std::string what = std::string("LOAD ") + (instance ? "in the activation cycle" : "at t + 3");
+        set_run(false);
+        LoadSpec spec = spec_of(extra_image(14 + static_cast<uint64_t>(instance)), kThirdBase, what);
+        int image = image_id(spec.image);
+        int old = active;
+        int first_target = 1 - active;
+        b.begin_load(spec);
+        loaded(first_target, b.load_cycle_);
+        hold_trailer(spec);
+        uint64_t t = trailer_for_phase(cycle_after(kHoldAhead + 4), 1);
+        uint64_t a = activation_cycle(t);
+        uint64_t w = instance ? a : t + 3;
+        uint64_t d = a - kPhases + static_cast<uint64_t>(t_score);
+        uint64_t s = std::max(w, d + 1);
+        b.mem_.release_beat(t);
+        committed(first_target, image, t, true);
+        loaded(old, w);
+        uint32_t fields = bank_bits();
+        uint32_t before_a = (fields & ~ETN_STATUS_ACTIVE) | (old ? ETN_STATUS_ACTIVE : 0);
+        uint32_t waiting = ETN_STATUS_BUSY | ETN_STATUS_LOAD_WAIT;
+        uint32_t mask = kBankFields | kLoadFields;
+
+        std::vector<Access> plan;
+        plan.push_back(write_at(w, ETN_CTRL, ctrl(ETN_CTRL_LOAD), what));
+        plan.push_back(write_at(w + write_gap(), ETN_IRQ_STATUS, ETN_IRQ_LOAD_DONE, "LOAD_DONE cleared"));
+        plan.push_back(read_at(w + 1, ETN_STATUS, (w + 1 <= a ? before_a : fields) | waiting, mask, "waiting at w + 1"));
+        if (a + 1 >= w + 3) plan.push_back(read_at(a + 1, ETN_STATUS, fields | waiting, mask, "waiting at a + 1"));
+        plan.push_back(read_at(s, ETN_STATUS, fields | waiting, mask, "waiting at s"));
+        plan.push_back(read_at(s + 2, ETN_STATUS, fields | ETN_STATUS_BUSY, mask, "reading at s + 2"));
+        uint32_t trailer = trailer_addr(spec);
+        b.model_.load_image(b.pending_bytes_, etn::LoadRegs{spec.base, static_cast<uint32_t>(spec.image.size()),
+                                                            spec.line, spec.stride});
+        run_plan(plan, what, [&] {
+          if (b.cycle_ == t + 4) {
+            b.mem_.clear_stats();
+            b.mem_.watch(trailer);
+          }
+        });
+        check_trailer(t, what);
+        b.finish_load();
+        check_first_read(s, what);
+        committed(old, image, b.mem_.watch_cycle(), true);
+        std::printf("note: %s: trailer in cycle %llu, activation in %llu, LOAD in %llu, start s = %llu (a - 9 + "
+                    "T_SCORE), first loader AR in cycle %llu\n",
+                    what.c_str(), static_cast<unsigned long long>(t), static_cast<unsigned long long>(a),
+                    static_cast<unsigned long long>(w), static_cast<unsigned long long>(s),
+                    static_cast<unsigned long long>(b.mem_.loader_request_starts().empty()
+                                                        ? 0
+                                                        : b.mem_.loader_request_starts().front()));
+        run_to(crossing_at(a) + 10);
+        expect_word_bank(crossing_at(a) - 1, old, what + ", last crossing of the bank it reloads");
+      }
+      set_run(true);
+
+      // reset in the boundary cycle, then SWAP and reads in the first cycle after
+      {
+        clear_swap_irq();
+        uint32_t orbit = orbit_ahead();
+        uint64_t due = request_swap(orbit, orbit);
+        idle_port();
+        while (b.cycle_ < due) step();
+        std::array<ReadHandle, 3> reads;
+        WriteHandle swap;
+        uint64_t released = 0;
+        reset_now(6, [&] {
+          released = b.cycle_;
+          for (size_t i = 0; i < reads.size(); ++i) {
+            reads[i] = b.axil_.read(i == 2 ? ETN_IRQ_STATUS : ETN_STATUS, 0);
+            reads[i]->r_hold = 0;
+          }
+          swap = b.axil_.write(ETN_CTRL, ETN_CTRL_SWAP, 0xF, 0, 0);
+          swap->b_hold = 0;
+        });
+        b.wait_until([&] { return reads[2]->done && swap->done; }, kAccessLimit, "accesses after reset");
+        const uint32_t wants[3] = {0, ETN_SWAP_UNLOCKED << 16, ETN_IRQ_SWAP_ERR};
+        for (size_t i = 0; i < reads.size(); ++i) {
+          if (reads[i]->ar_cycle != released + 2 * i)
+            b.fail("reset in the boundary cycle: read " + std::to_string(i) + " in cycle " +
+                   std::to_string(reads[i]->ar_cycle) + ", planned " + std::to_string(released + 2 * i));
+          if (reads[i]->rdata != wants[i])
+            b.fail("reset in the boundary cycle: read " + std::to_string(i) + " gives " + hex(reads[i]->rdata) +
+                   ", expected " + hex(wants[i]));
+        }
+        if (swap->accept_cycle != released + static_cast<uint64_t>(lag))
+          b.fail("reset in the boundary cycle: SWAP accepted in cycle " + std::to_string(swap->accept_cycle) +
+                 ", presented in the first cycle " + std::to_string(released));
+        swap_cause = ETN_SWAP_UNLOCKED;
+      }
+
+      // LOAD in the first cycle after a reset starts at once, with the reset
+      // parameters, which give cause PARAM
+      {
+        b.write(ETN_ORBIT_LEN, kBankOrbit);
+        set_run(true);
+        start_stream();
+        run_to(20);
+        std::array<ReadHandle, 3> reads;
+        WriteHandle load;
+        uint64_t released = 0;
+        b.pending_ = LoadSpec{};
+        b.pending_.label = "LOAD in the first cycle after reset";
+        b.expected_cause_ = ETN_CAUSE_PARAM;
+        b.expect_commit_ = false;
+        b.mem_.clear_stats();
+        b.mem_.watch(0xFFFFFFFFu);
+        reset_now(6, [&] {
+          released = b.cycle_;
+          for (size_t i = 0; i < reads.size(); ++i) {
+            reads[i] = b.axil_.read(ETN_STATUS, 0);
+            reads[i]->r_hold = 0;
+          }
+          load = b.axil_.write(ETN_CTRL, ETN_CTRL_LOAD, 0xF, 0, 0);
+          load->b_hold = 0;
+        });
+        b.wait_until([&] { return reads[2]->done && load->done; }, kAccessLimit, "accesses after reset");
+        uint64_t w = load->accept_cycle;
+        for (size_t i = 0; i < reads.size(); ++i) {
+          uint64_t r = reads[i]->ar_cycle;
+          uint32_t want = r <= w ? 0 : r <= w + 2 ? ETN_STATUS_BUSY | ETN_STATUS_DRAIN : ETN_CAUSE_PARAM << 4;
+          if (reads[i]->rdata != want)
+            b.fail("LOAD after reset: STATUS in cycle " + std::to_string(r) + " (LOAD in " + std::to_string(w) + ") " +
+                   hex(reads[i]->rdata) + ", expected " + hex(want));
+        }
+        if (w != released + static_cast<uint64_t>(lag))
+          b.fail("LOAD after reset: accepted in cycle " + std::to_string(w) + ", presented in the first cycle " +
+                 std::to_string(released));
+        b.finish_load();
+      }
+
+      begin_with_model();
+      end_run("meetings");
+    }
+
+    // ===========================================================================
+    // Swap during playback
+    // ===========================================================================
+    void test_play_swap() {
+      begin_with_model();
+      run_to(12);
+      load_shadow(b.second_load("second model in the shadow"));
+      Bench::PlaySetup setup = b.play_contig_setup(kPlayBase, 40, 3);
+      b.play_store(setup);
+      b.play_enable(setup);
+      uint64_t start = b.cycle_;
+      while (!b.play_->source()) {
+        if (b.cycle_ - start > 40000) {
+          b.fail("play_swap: playback never became the source");
+          throw RunAbort("watchdog");
+        }
+        step();
+      }
+      std::vector<int64_t> swaps;
+      for (int i = 0; i < 3; ++i) {
+        uint32_t orbit = orbit_ahead();
+        uint64_t due = request_swap(orbit, orbit);
+        int64_t n = static_cast<int64_t>(orbit) * kBankOrbit;
+        timed_swap(due, i, n, "swap during playback " + std::to_string(i));
+        run_to(n + 12);
+        expect_word_bank(n - 1, 1 - active, "playback swap, last crossing before it");
+        expect_word_bank(n, active, "playback swap, first crossing");
+        swaps.push_back(n);
+        clear_swap_irq();
+      }
+      run_to(b.crossing() + 20);
+      b.play_disable();
+      start = b.cycle_;
+      while (b.play_->busy()) {
+        if (b.cycle_ - start > 40000) {
+          b.fail("play_swap: playback reads never drained");
+          throw RunAbort("watchdog");
+        }
+        step();
+      }
+      const auto& observed = b.checker_.observed();
+      for (int64_t n : swaps)
+        for (int64_t m = n - 2; m <= n + 2; ++m) {
+          bool play = static_cast<size_t>(m) < observed.size() && observed[static_cast<size_t>(m)].first &&
+                      Checker::field(observed[static_cast<size_t>(m)].second, kPlayBit, 1);
+          if (!play || !played.count(m))
+            b.fail("play_swap: crossing " + std::to_string(m) + " at a swap did not come from playback or has no features");
+        }
+      end_run("play_swap");
+    }
+
+    // ===========================================================================
+    // Long random run
+    // ===========================================================================
+    // Loads, aborted loads, swaps with SWAP_ORBIT next, behind, far ahead or
+    // more than 2^31 behind, ABORTs, RUN changes and resets at random times.
+    // Each action is let settle before the next, so that its outcome follows
+    // from the account; the cycle-exact meetings are in the directed runs.
+    void test_random() {
+      int64_t total = static_cast<int64_t>(b.options_.crossings);
+      int64_t earlier = 0;
+      const char* const names[] = {"loads",  "loads refused",  "aborted loads", "swaps taken", "swaps refused",
+                                   "far swaps", "swap aborts", "RUN changes",  "SWAPs in a load", "resets"};
+      std::array<uint64_t, 10> done{};
+      std::vector<std::vector<uint8_t>> pool = {b.image_, b.second_image_, extra_image(30)};
+      const uint32_t bases[] = {kThirdBase, kFourthBase};
+      uint32_t words = static_cast<uint32_t>(b.image_.size() / 16);
+
+      begin_with_model();
+      while (earlier + b.crossing() < total) {
+        run_to(b.crossing() + 5 + static_cast<int64_t>(b.rng_() % 60));
+        for (uint64_t i = b.rng_() % kPhases; i > 0; --i) step();
+        idle_port();
+        LoadSpec spec = spec_of(pool[b.rng_() % pool.size()], bases[b.rng_() % 2], "random load");
+        std::string label;
+        switch (b.rng_() % 10) {
+          case 0:
+          case 1:
+            if (pending) {
+              label = "LOAD with a swap pending";
+              spec.forced_cause = ETN_CAUSE_SWAP;
+              spec.label = label;
+              stage_load(spec);
+              b.write(ETN_CTRL, ctrl(ETN_CTRL_LOAD));
+              b.finish_load();
+              if (b.mem_.loader_requests()) b.fail(label + ": reads issued");
+              ++done[1];
+            } else {
+              label = "load of the shadow";
+              load_shadow(spec);
+              ++done[0];
+            }
+            break;
+          case 2:
+            if (pending) break;
+            {
+              label = "aborted load";
+              spec.forced_cause = ETN_CAUSE_ABORT;
+              spec.label = label;
+              int target = 1 - active;
+              b.begin_load(spec);
+              loaded(target, b.load_cycle_);
+              uint64_t beats = b.rng_() % 2 ? 0 : b.rng_() % (words / 2);
+              b.wait_until([&] { return b.mem_.loader_beats() >= beats; }, b.load_limit_, "loader beats");
+              b.write(ETN_CTRL, ctrl(ETN_CTRL_ABORT));
+              b.finish_load();
+              ++done[2];
+            }
+            break;
+          case 3:
+          case 4: {
+            if (b.crossing() % kBankOrbit > static_cast<int64_t>(kBankOrbit) - 2 * kSwapMargin)
+              run_to((b.crossing() / kBankOrbit + 1) * kBankOrbit + 1);
+            uint32_t now = orbit_now();
+            int kind = static_cast<int>(b.rng_() % 4);
+            const uint32_t values[] = {now + 1, now - static_cast<uint32_t>(b.rng_() % 3), now + kFarAhead,
+                                       now - kHalfRange - 5};
+            uint32_t value = values[kind];
+            uint32_t refusal = pending ? ETN_SWAP_PENDING : !valid[static_cast<size_t>(1 - active)] ? ETN_SWAP_NO_SHADOW : 0;
+            b.write(ETN_SWAP_ORBIT, value);
+            AxilWrite taken = b.write(ETN_CTRL, ctrl(ETN_CTRL_SWAP));
+            if (refusal) {
+              label = "SWAP refused";
+              swap_cause = refusal;
+              ++done[4];
+            } else if (kind >= 2) {
+              label = "SWAP far ahead";
+              pending = true;
+              swap_cause = ETN_SWAP_NONE;
+              ++done[5];
+            } else {
+              label = "SWAP at the next boundary";
+              int64_t n = (crossing_at(taken.accept_cycle) / kBankOrbit + 1) * kBankOrbit;
+              pending = true;
+              run_to(n + 1);
+              swapped(n);
+              ++done[3];
+            }
+            break;
+          }
+          case 5:
+            label = "ABORT";
+            b.write(ETN_CTRL, ctrl(ETN_CTRL_ABORT));
+            if (pending) {
+              pending = false;
+              swap_cause = ETN_SWAP_ABORT;
+              ++done[6];
+            }
+            break;
+          case 6:
+            label = "RUN change";
+            set_run(!run);
+            ++done[7];
+            break;
+          case 7:
+          case 8:
+            if (pending) break;
+            {
+              label = "SWAP during a load";
+              spec.label = label;
+              int image = image_id(spec.image);
+              int target = 1 - active;
+              bool activates = !run || !valid[static_cast<size_t>(active)];
+              b.begin_load(spec);
+              loaded(target, b.load_cycle_);
+              b.write(ETN_CTRL, ctrl(ETN_CTRL_SWAP));
+              swap_cause = ETN_SWAP_LOAD_BUSY;
+              b.finish_load();
+              if (b.committed_) committed(target, image, b.mem_.watch_cycle(), activates);
+              ++done[8];
+            }
+            break;
+          default:
+            if (b.rng_() % 4) break;
+            label = "reset";
+            earlier += b.crossing();
+            reset_now(6);
+            begin_with_model();
+            ++done[9];
+            break;
+        }
+        if (label.empty()) continue;
+        for (uint64_t i = 0; i < kSettleCycles; ++i) step();
+        expect_status(bank_bits(), kBankFields, "random run, after " + label);
+        clear_swap_irq();
+      }
+      earlier += b.crossing();
+
+      std::string counts;
+      for (size_t i = 0; i < done.size(); ++i) counts += std::string(i ? ", " : "") + std::to_string(done[i]) + " " + names[i];
+      std::printf("note: bank_random: %lld crossings with %s\n", static_cast<long long>(earlier), counts.c_str());
+      end_run("bank_random");
+      if (total >= 10000)
+        for (size_t i = 0; i < done.size(); ++i)
+          if (done[i] == 0) b.fail(std::string("bank_random: no ") + names[i] + ", the case was not exercised");
+    }
+  };
+
+  BankScenario scenario(*this);
+  const std::string& name = options_.test;
+  if (name == "swap") scenario.test_swap();
+  else if (name == "shadow_load") scenario.test_shadow_load();
+  else if (name == "load_after_swap") scenario.test_load_after_swap();
+  else if (name == "first_load") scenario.test_first_load();
+  else if (name == "reload_run_clear") scenario.test_reload_run_clear();
+  else if (name == "refusals") scenario.test_refusals();
+  else if (name == "shadow_slverr") scenario.test_shadow_slverr();
+  else if (name == "meetings") scenario.test_meetings();
+  else if (name == "play_swap") scenario.test_play_swap();
+  else if (name == "bank_random") scenario.test_random();
+  else throw std::invalid_argument("no bank scenario '" + name + "'");
+}
+
+}  // namespace etna_tb
