@@ -24,6 +24,7 @@ constexpr uint32_t kPlayBase      = 0x50000050u;
 constexpr uint32_t kSpyBase       = 0x48000F50u;
 constexpr uint32_t kSpyStat       = 0x4F000000u;
 constexpr uint64_t kSettleCycles  = 30;
+constexpr int64_t  kReleaseCrossings = 10;  // a word leaves 9 crossings after its own
 
 // Trigger word fields
 constexpr int kScoreLsb  = 0;
@@ -107,6 +108,7 @@ void Bench::test_bank() {
     std::vector<Mark> marks;
     std::vector<std::pair<int64_t, int64_t>> unsure;  // crossings left out of the word check
     std::map<int64_t, std::array<int16_t, etn::kMaxFeatures>> played;
+    std::map<int64_t, std::pair<int, bool>> modelled;  // bank and MODEL of the reference model
     std::vector<std::vector<uint8_t>> images;
     std::vector<std::unique_ptr<etn::RefModel>> scorers;
     uint64_t words_checked = 0;
@@ -217,6 +219,7 @@ void Bench::test_bank() {
       marks.clear();
       unsure.clear();
       played.clear();
+      modelled.clear();
     }
 
     uint32_t bank_bits() const {
@@ -257,7 +260,10 @@ void Bench::test_bank() {
     void step() {
       b.tick();
       const etn::Expected* released = b.checker_.released(b.cycle_ - 1);
-      if (released && released->word.field(kPlayBit, 1)) played[static_cast<int64_t>(released->seq)] = released->features;
+      if (!released) return;
+      int64_t n = static_cast<int64_t>(released->seq);
+      if (released->word.field(kPlayBit, 1)) played[n] = released->features;
+      modelled[n] = {released->bank, released->model_defined};
     }
 
     void run_to(int64_t n) {
@@ -398,6 +404,10 @@ void Bench::test_bank() {
         }
         ++probes_done;
         uint32_t seen = access.read->rdata;
+        uint32_t common = access.mask & access.read->mask;
+        if ((access.expect ^ access.read->expected) & common)
+          b.fail(where + ": the bank account gives " + hex(access.expect & common) + " and the reference model " +
+                 hex(access.read->expected & common) + " in cycle " + std::to_string(access.at));
         if ((seen & access.mask) != (access.expect & access.mask))
           b.fail(where + " (" + (access.addr == ETN_STATUS ? "STATUS" : "IRQ_STATUS") + " in cycle " +
                  std::to_string(access.at) + "): " + hex(seen) + ", expected " + hex(access.expect) + " under mask " +
@@ -546,6 +556,8 @@ void Bench::test_bank() {
     void check_words(const std::string& segment) {
       const auto& observed = b.checker_.observed();
       uint64_t before = words_checked;
+      uint64_t scored_before = words_scored;
+      uint64_t disagree_before = words_disagree;
       for (size_t index = 0; index < observed.size(); ++index) {
         if (!observed[index].first) continue;
         int64_t n = static_cast<int64_t>(index);
@@ -557,6 +569,12 @@ void Bench::test_bank() {
         int bank = static_cast<int>(Checker::field(word, kBankBit, 1));
         bool model = Checker::field(word, kModelBit, 1) != 0;
         bool defined = expected.valid[static_cast<size_t>(expected.bank)];
+        auto reference = modelled.find(n);
+        if (reference != modelled.end() && reference->second != std::make_pair(expected.bank, defined))
+          word_fault(n, "the bank account gives bank " + std::to_string(expected.bank) + " with MODEL " +
+                            std::to_string(defined) + ", the reference model bank " +
+                            std::to_string(reference->second.first) + " with MODEL " +
+                            std::to_string(reference->second.second));
         ++words_checked;
         ++words_of_bank[static_cast<size_t>(bank)];
         if (bank != expected.bank)
@@ -605,12 +623,14 @@ void Bench::test_bank() {
       std::printf("note: %s: %s: %llu words compared with the bank account, %llu scored on the image of their bank, "
                   "%llu of them score otherwise on the other bank, %llu playback words without features\n",
                   b.options_.test.c_str(), segment.c_str(), static_cast<unsigned long long>(words_checked - before),
-                  static_cast<unsigned long long>(words_scored), static_cast<unsigned long long>(words_disagree),
+                  static_cast<unsigned long long>(words_scored - scored_before),
+                  static_cast<unsigned long long>(words_disagree - disagree_before),
                   static_cast<unsigned long long>(words_unscored));
     }
 
     // the words on both sides of a boundary, by name
     void expect_word_bank(int64_t n, int bank, const std::string& what) {
+      if (b.crossing() < n + kReleaseCrossings) run_to(n + kReleaseCrossings);
       const auto& observed = b.checker_.observed();
       if (n < 0 || static_cast<size_t>(n) >= observed.size() || !observed[static_cast<size_t>(n)].first) {
         b.fail(what + ": no word of crossing " + std::to_string(n));
@@ -622,8 +642,8 @@ void Bench::test_bank() {
                std::to_string(bank));
     }
 
-    void end_run(const std::string& name) {
-      run_to(std::max<int64_t>(b.crossing() + 20, static_cast<int64_t>(b.options_.crossings)));
+    void end_run(const std::string& name, int64_t last = 0) {
+      run_to(std::max<int64_t>(b.crossing() + 20, last ? last : static_cast<int64_t>(b.options_.crossings)));
       b.finish();
       check_words("run");
       std::printf("note: %s: %llu words of bank 0 and %llu of bank 1, %llu placed register reads compared\n",
@@ -653,6 +673,7 @@ void Bench::test_bank() {
     // and forth, with the shadow reloaded between swaps on the reduced builds.
     // STATUS and IRQ_STATUS are read on both sides of each boundary.
     uint64_t timed_swap(uint64_t due, int pass, int64_t n, const std::string& what) {
+      clear_swap_irq();
       int before = active;
       uint32_t status_before = bank_bits();
       swapped(n);
@@ -1421,11 +1442,11 @@ void Bench::test_bank() {
                                                             spec.line, spec.stride});
         run_plan(plan, what, [&] {
           if (b.cycle_ == t + 4) {
+            check_trailer(t, what);
             b.mem_.clear_stats();
             b.mem_.watch(trailer);
           }
         });
-        check_trailer(t, what);
         b.finish_load();
         check_first_read(s, what);
         committed(old, image, b.mem_.watch_cycle(), true);
@@ -1711,7 +1732,7 @@ void Bench::test_bank() {
       std::string counts;
       for (size_t i = 0; i < done.size(); ++i) counts += std::string(i ? ", " : "") + std::to_string(done[i]) + " " + names[i];
       std::printf("note: bank_random: %lld crossings with %s\n", static_cast<long long>(earlier), counts.c_str());
-      end_run("bank_random");
+      end_run("bank_random", b.crossing() + 20);
       if (total >= 10000)
         for (size_t i = 0; i < done.size(); ++i)
           if (done[i] == 0) b.fail(std::string("bank_random: no ") + names[i] + ", the case was not exercised");
