@@ -336,6 +336,10 @@ void AxiMem::sample(const AxiManagerOut& pins, bool rst_n, bool rst_n_before, ui
     if (rid_ == kIdLoader) {
       if (!loader_beats_) first_beat_cycle_ = cycle;
       ++loader_beats_;
+      loader_beat_seen_ = true;
+      loader_beat_cycle_ = cycle;
+      loader_beat_addr_ = raddr_;
+      loader_beat_resp_ = rresp_;
       ++loader_reads_[raddr_];
       if (raddr_ == watch_addr_) {
         watch_seen_ = true;

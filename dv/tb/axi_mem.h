@@ -125,6 +125,10 @@ class AxiMem {
   void clear_stats();
   uint64_t loader_beats() const { return loader_beats_; }
   uint64_t first_beat_cycle() const { return first_beat_cycle_; }
+  // loader beat accepted at the pins in this cycle, after sample()
+  bool loader_beat_in(uint64_t cycle) const { return loader_beat_seen_ && loader_beat_cycle_ == cycle; }
+  uint32_t loader_beat_addr() const { return loader_beat_addr_; }
+  uint32_t loader_beat_resp() const { return loader_beat_resp_; }
   uint64_t loader_requests() const { return loader_requests_; }
   const std::map<uint32_t, int>& loader_reads() const { return loader_reads_; }
   const std::vector<uint64_t>& loader_request_starts() const { return loader_request_starts_; }
@@ -275,6 +279,11 @@ class AxiMem {
   uint64_t trailing_beats_ = 0;
   bool w_burst_start_ = true;
 
+  // last loader beat
+  bool loader_beat_seen_ = false;
+  uint64_t loader_beat_cycle_ = 0;
+  uint32_t loader_beat_addr_ = 0;
+  uint32_t loader_beat_resp_ = kRespOkay;
   // loader image lines
   bool lines_on_ = false;
   uint32_t line_base_ = 0;

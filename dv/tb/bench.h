@@ -51,6 +51,7 @@ namespace etna_tb {
 // =============================================================================
 constexpr uint32_t kImageBase     = 0x20000000u;
 constexpr uint32_t kSecondBase    = 0x30000000u;
+constexpr uint32_t kPartnerBase   = 0x50000000u;
 constexpr uint32_t kStrideBase    = 0x40000F00u;
 constexpr uint32_t kHighBase      = 0x80000F40u;
 constexpr uint8_t  kPoison        = 0xA5;
@@ -61,8 +62,8 @@ constexpr int      kTailCrossings = 14;
 constexpr int      kPhases        = 10;
 constexpr int      kCounters      = 8;
 constexpr uint32_t kCounterMax    = 65535;
-constexpr int      kCommitWithin  = 4;
 constexpr int      kCommitIrq     = 3;  // trailer beat to MODEL_OK, CAUSE and LOAD_DONE read, and irq
+constexpr uint64_t kSwapLimit     = 200000;
 constexpr uint32_t kOrbitTest     = 100;
 constexpr uint64_t kRateSettle    = 3;
 constexpr uint32_t kRateWindow    = 50;
@@ -101,6 +102,7 @@ const RegInfo kRegs[] = {
     {ETN_MODEL_LINE,    "MODEL_LINE",    Kind::Rw,         ETN_RST_MODEL_LINE,    0xFFFFFFFFu, 0},
     {ETN_MODEL_STRIDE,  "MODEL_STRIDE",  Kind::Rw,         ETN_RST_MODEL_STRIDE,  0xFFFFFFFFu, 0},
     {ETN_MODEL_CRC,     "MODEL_CRC",     Kind::Crc,        0,                     0,           0},
+    {ETN_SWAP_ORBIT,    "SWAP_ORBIT",    Kind::Rw,         0,                     0xFFFFFFFFu, 0},
     {ETN_ORBIT_LEN,     "ORBIT_LEN",     Kind::Rw,         ETN_RST_ORBIT_LEN,     0xFFFu,      0},
     {ETN_BX_STATUS,     "BX_STATUS",     Kind::Bx,         0,                     0,           0},
     {ETN_ORBIT_COUNT,   "ORBIT_COUNT",   Kind::OrbitCount, 0,                     0,           0},
@@ -123,7 +125,7 @@ const RegInfo kRegs[] = {
     {ETN_ERR_ORBIT,     "ERR_ORBIT",     Kind::Counter,    0,                     0,           6},
     {ETN_ERR_PLAY,      "ERR_PLAY",      Kind::Counter,    0,                     0,           7},
     {ETN_IRQ_STATUS,    "IRQ_STATUS",    Kind::IrqStatus,  0,                     0,           0},
-    {ETN_IRQ_ENABLE,    "IRQ_ENABLE",    Kind::Rw,         0,                     0x3FFu,      0},
+    {ETN_IRQ_ENABLE,    "IRQ_ENABLE",    Kind::Rw,         0,                     0xFFFu,      0},
     {ETN_SPY_BASE,      "SPY_BASE",      Kind::Rw,         0,                     0xFFFFFFFFu, 0},
     {ETN_SPY_STRIDE,    "SPY_STRIDE",    Kind::Rw,         0,                     0xFFFFFFFFu, 0},
     {ETN_SPY_LINES,     "SPY_LINES",     Kind::Rw,         0,                     0xFFFFu,     0},
@@ -140,7 +142,7 @@ const RegInfo kRegs[] = {
     {ETN_PLAY_FRAME,    "PLAY_FRAME",    Kind::Zero,       0,                     0,           0},
 };
 
-const uint32_t kUnmapped[] = {0x00C, 0x018, 0x01C, 0x034, 0x03C, 0x04C, 0x068, 0x06C,
+const uint32_t kUnmapped[] = {0x00C, 0x018, 0x01C, 0x038, 0x03C, 0x04C, 0x068, 0x06C,
                               0x0A8, 0x0FC, 0x120, 0x13C, 0x158, 0x200, 0x800, 0xFFC};
 
 inline const RegInfo* find_reg(uint32_t offset) {
@@ -156,12 +158,12 @@ inline etn::RegBits reg_bits(const RegInfo& info) {
     case Kind::Rw:
       bits.kind = etn::RegKind::ReadWrite;
       bits.fields = info.mask;
-      if (info.offset == ETN_CTRL) bits.commands = ETN_CTRL_LOAD | ETN_CTRL_ABORT;
+      if (info.offset == ETN_CTRL) bits.commands = ETN_CTRL_LOAD | ETN_CTRL_ABORT | ETN_CTRL_SWAP;
       bits.action = info.offset == ETN_RATE_WINDOW || (info.offset >= ETN_PRESCALE(0) && info.offset <= ETN_PRESCALE(3));
       break;
     case Kind::IrqStatus:
       bits.kind = etn::RegKind::W1c;
-      bits.fields = (1u << 10) - 1;
+      bits.fields = (1u << 12) - 1;
       break;
     case Kind::Counter:
     case Kind::SpySkipped:
@@ -331,6 +333,29 @@ struct ErrorHistory {
 };
 
 // =============================================================================
+// Load and swap interrupt bits
+// =============================================================================
+// LOAD_DONE, LOAD_ERR, SWAP_DONE and SWAP_ERR as the model sets them at the
+// end of a cycle and W1C writes clear them. A bit the model may set at a
+// cycle it does not know, at the end of a failed load's drain, stays
+// unchecked until its next clear after that.
+constexpr uint32_t kIrqBankBits = ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR | ETN_IRQ_SWAP_DONE | ETN_IRQ_SWAP_ERR;
+
+struct ControlIrq {
+  uint32_t value = 0;
+  uint32_t unknown = 0;
+  uint32_t raised = 0;  // set at the end of the last cycle and clear before it
+
+  void update(const etn::Control& control, uint32_t cleared) {
+    uint32_t next = control.irq_set | (value & ~cleared);
+    raised = next & ~value;
+    value = next;
+    unknown &= ~(cleared & ~control.irq_unsure);
+    unknown |= control.irq_unsure;
+  }
+};
+
+// =============================================================================
 // Options
 // =============================================================================
 struct Options {
@@ -468,6 +493,8 @@ class Bench {
     finish_load();
   }
   void on_irq_rise();
+  void control_cycle();
+  void end_load(const std::string& how);
 
   // interrupt pin against IRQ_STATUS and IRQ_ENABLE
   void irq_cycle();
@@ -489,6 +516,7 @@ class Bench {
   std::vector<uint8_t> make_image(const std::string& source, uint64_t seed);
   LoadSpec good_load() const;
   LoadSpec second_load(const char* label) const;
+  LoadSpec partner_load(const char* label) const;
 
   // scenarios
   void test_basic();
@@ -505,6 +533,21 @@ class Bench {
   void test_reset_mid();
   void test_rate();
   void write_scores();
+
+  // Model banks. command() writes CTRL with command bits and the RW bits
+  // kept. swap_at() writes SWAP_ORBIT and then SWAP and returns the SWAP's
+  // acceptance cycle, next_orbit() gives the orbit number of the next orbit
+  // boundary, and the waits tick until the model has made the swap or the
+  // activation and the interrupt bits have settled, then read STATUS and
+  // IRQ_STATUS. Every read is compared with the model.
+  AxilWrite command(uint32_t bits);
+  uint64_t swap_at(uint32_t orbit);
+  uint32_t next_orbit() const;
+  void wait_swap(uint64_t limit = kSwapLimit);
+  void wait_activation(uint64_t limit = kSwapLimit);
+  void read_control();
+  void add_bank_tests(std::map<std::string, void (Bench::*)()>& tests);
+  void test_bank();
 
   // spy scenarios and checks (spy_tests.cpp)
   void add_spy_tests(std::map<std::string, void (Bench::*)()>& tests);
@@ -546,6 +589,7 @@ class Bench {
 
   std::vector<uint8_t> image_;
   std::vector<uint8_t> second_image_;
+  std::vector<uint8_t> partner_image_;  // same trees as image_, other leaves and constants
 
   uint64_t cycle_ = 0;
   uint64_t max_cycles_ = 0;
@@ -558,8 +602,8 @@ class Bench {
 
   // register mirror
   std::map<uint32_t, uint32_t> rw_;
-  bool model_ok_ = false;
   std::vector<AxilWrite> accepted_;
+  ControlIrq control_irq_;
   std::array<bool, 4> prescale_write_{};
   ErrorHistory errors_;
   uint64_t counter_reads_exact_ = 0;
@@ -575,8 +619,6 @@ class Bench {
   bool load_running_ = false;
   bool expect_commit_ = false;
   int expected_cause_ = ETN_CAUSE_NONE;
-  bool cause_known_ = true;
-  int cause_ = ETN_CAUSE_NONE;
   bool crc_known_ = true;
   uint32_t crc_ = 0;
   uint64_t load_cycle_ = 0;
@@ -587,6 +629,8 @@ class Bench {
   std::vector<uint8_t> pending_bytes_;
   uint64_t abort_cycle_ = 0;
   bool aborted_ = false;
+  bool load_beside_play_ = false;
+  uint64_t load_start_ = 0;
 
   // hooks
   std::function<void(const AxilWrite&, uint64_t)> after_accept_;
@@ -601,8 +645,8 @@ class Bench {
   uint64_t irq_faults_ = 0;
   uint64_t irq_next_ = 0;
   ReadHandle irq_read_;
-  std::array<uint64_t, 10> irq_cleared_{};
-  std::array<uint64_t, 10> irq_seen_{};
+  std::array<uint64_t, 12> irq_cleared_{};
+  std::array<uint64_t, 12> irq_seen_{};
 
   // spy state
   struct SpyWindow {

@@ -19,13 +19,14 @@ struct Field {
   bool model_only;  // defined only while MODEL is set
 };
 
-// Bits 115 to 119 must read zero, so they are compared as one field
+// Bits 116 to 119 must read zero, so they are compared as one field
 const Field kFields[] = {
     {"SCORE0", 0, 18, true, true},    {"SCORE1", 18, 18, true, true}, {"SCORE2", 36, 18, true, true},
     {"SCORE3", 54, 18, true, true},   {"CLASS", 72, 4, false, true},  {"TRIG", 76, 4, false, false},
     {"BX", 80, 12, false, false},     {"ORBIT", 92, 16, false, false}, {"STATUS", 108, 3, false, false},
     {"PLAY", 111, 1, false, false},   {"RUN", 112, 1, false, false},  {"MODEL", 113, 1, false, false},
-    {"OERR", 114, 1, false, false},   {"ZERO", 115, 5, false, false}, {"SEQ", 120, 8, false, false},
+    {"OERR", 114, 1, false, false},   {"BANK", 115, 1, false, false}, {"ZERO", 116, 4, false, false},
+    {"SEQ", 120, 8, false, false},
 };
 
 std::string text_of(uint64_t value, const Field& field) {

@@ -173,12 +173,23 @@ void Bench::tick() {
   in.tuser = stream.tuser;
   in.tlast = stream.tlast;
   in.run = (rw_[ETN_CTRL] & ETN_CTRL_RUN) != 0;
-  in.model_ok = model_ok_;
   in.orbit_len = rw_[ETN_ORBIT_LEN];
   for (int c = 0; c < 4; ++c) in.prescale[static_cast<size_t>(c)] = rw_[ETN_PRESCALE(c)];
   in.prescale_write = prescale_write_;
+  in.swap_orbit = rw_[ETN_SWAP_ORBIT];
+  in.load_regs = {rw_[ETN_MODEL_BASE], rw_[ETN_MODEL_LEN], rw_[ETN_MODEL_LINE], rw_[ETN_MODEL_STRIDE]};
+  for (const AxilWrite& write : accepted_)
+    if (write.addr == ETN_CTRL) in.command |= write_effect(write, rw_[ETN_CTRL]).command;
+  if (rst_n_ && mem_.loader_beat_in(cycle_)) {
+    // image word of the beat, from the lines of the running load
+    uint32_t offset = mem_.loader_beat_addr() - pending_.base;
+    in.load_beat = true;
+    in.load_word = (offset / pending_.stride * pending_.line + offset % pending_.stride) / 16;
+    in.load_resp = mem_.loader_beat_resp();
+  }
   play_cycle(manager, memory, in);
   model_.step(in);
+  control_cycle();
   checker_.step(cycle_, trig_valid, word, model_);
   spy_cycle(manager, memory, trig_valid, word);
   if (rst_n_ && trig_valid) rate_.release(cycle_, static_cast<uint32_t>(Checker::field(word, 76, 4)));
@@ -229,15 +240,13 @@ void Bench::reset_mirror() {
   rw_.clear();
   for (const RegInfo& info : kRegs)
     if (info.kind == Kind::Rw) rw_[info.offset] = info.reset;
-  model_ok_ = false;
   load_running_ = false;
   expect_commit_ = false;
-  cause_known_ = true;
-  cause_ = ETN_CAUSE_NONE;
   crc_known_ = true;
   crc_ = 0;
   errors_ = ErrorHistory{};
   aborted_ = false;
+  control_irq_ = ControlIrq{};
   rate_ = RateMirror{};
   spy_reset_mirror();
   play_reset_mirror();
@@ -295,18 +304,10 @@ void Bench::expect_read(AxilRead& read, uint64_t cycle) {
       read.expected = rw_[info->offset];
       break;
     case Kind::Status: {
-      uint32_t mask = ETN_STATUS_MODEL_OK | ETN_STATUS_LOCKED | ETN_STATUS_SPY_BUSY | ETN_STATUS_PLAY_SRC |
-                      ETN_STATUS_PLAY_BUSY | 0xFFFFF008u;
-      uint32_t value = (model_ok_ ? ETN_STATUS_MODEL_OK : 0) | (model_.locked() ? ETN_STATUS_LOCKED : 0);
-      if (!load_running_ && cause_known_) {
-        mask |= ETN_STATUS_BUSY | ETN_STATUS_DRAIN | 0xF0u;
-        value |= static_cast<uint32_t>(cause_) << 4;
-      } else if (load_running_ && expect_commit_ && cycle > load_cycle_) {
-        mask |= ETN_STATUS_BUSY;
-        value |= ETN_STATUS_BUSY;
-      }
-      read.expected = value;
-      read.mask = mask;
+      // bank and load fields from the model, where it knows them
+      etn::Control control = model_.control();
+      read.expected = control.status & control.known;
+      read.mask = control.known | ETN_STATUS_SPY_BUSY | ETN_STATUS_PLAY_SRC | ETN_STATUS_PLAY_BUSY | 0xFFF00000u;
       spy_expect_read(read, cycle, *info);
       break;
     }
@@ -332,8 +333,8 @@ void Bench::expect_read(AxilRead& read, uint64_t cycle) {
       read.expected = errors_.counter(info->index);
       break;
     case Kind::IrqStatus:
-      read.expected = errors_.irq_bits();
-      read.mask = ~(ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR);
+      read.expected = errors_.irq_bits() | (control_irq_.value & ~control_irq_.unknown);
+      read.mask = ~control_irq_.unknown;
       spy_expect_read(read, cycle, *info);
       break;
     case Kind::SpyFrame:
@@ -388,21 +389,17 @@ void Bench::check_read(AxilRead& read, uint64_t cycle) {
       }
   }
 
-  // end of a load that fails
-  if (info && info->kind == Kind::Status && load_running_ && read.ar_cycle > load_cycle_ &&
+  // end of a failed load that drains reads of a length the model does not know
+  if (info && info->kind == Kind::Status && load_running_ && !model_.load_end_known() && read.ar_cycle > load_cycle_ &&
       !(read.rdata & ETN_STATUS_BUSY)) {
-    load_running_ = false;
-    cause_known_ = true;
-    cause_ = static_cast<int>(ETN_STATUS_CAUSE(read.rdata));
-    if (expect_commit_) {
-      fail(cycle, pending_.label + ": load ended with cause " + std::to_string(cause_) + " and no commit");
-    } else if (cause_ != expected_cause_) {
-      fail(cycle, pending_.label + ": STATUS.CAUSE " + std::to_string(cause_) + ", expected " +
+    int cause = static_cast<int>(ETN_STATUS_CAUSE(read.rdata));
+    if (cause != expected_cause_)
+      fail(cycle, pending_.label + ": STATUS.CAUSE " + std::to_string(cause) + ", expected " +
                       std::to_string(expected_cause_));
-    }
     if (read.rdata & (ETN_STATUS_DRAIN | ETN_STATUS_MODEL_OK))
       fail(cycle, pending_.label + ": DRAIN or MODEL_OK set after the failed load went idle");
-    cause_ = expected_cause_;
+    model_.loader_idle();
+    end_load("drained");
   }
 }
 
@@ -429,27 +426,67 @@ void Bench::apply_write(const AxilWrite& write, uint64_t cycle) {
   }
   if (info->kind == Kind::Counter && effect.action) errors_.clear(info->index);
   if (info->kind == Kind::IrqStatus) errors_.clear_irq(effect.cleared);
+}
 
-  if (info->offset == ETN_CTRL) {
-    bool load = (effect.command & ETN_CTRL_LOAD) != 0;
-    bool abort = (effect.command & ETN_CTRL_ABORT) != 0;
-    if (abort) {
-      if (load_running_) {
-        aborted_ = true;
-        abort_cycle_ = cycle;
-        expect_commit_ = false;
-        expected_cause_ = ETN_CAUSE_ABORT;
-      }
-    } else if (load && !load_running_) {
-      load_running_ = true;
-      load_cycle_ = cycle;
-      model_ok_ = false;
-      committed_ = false;
-      cause_known_ = false;
-      crc_known_ = false;
-      aborted_ = false;
-    }
+// Commands, commit and load ends as the model takes them in this cycle
+void Bench::control_cycle() {
+  uint32_t cleared = 0;
+  for (const AxilWrite& write : accepted_)
+    if (write.addr == ETN_IRQ_STATUS) cleared |= write_effect(write, 0).cleared;
+  control_irq_.update(model_.control(), cleared & kIrqBankBits);
+  if (!rst_n_) return;
+
+  const etn::Milestones& marks = model_.milestones();
+  if (model_.abort_acted() && marks.cancel != cycle_ && load_running_) {
+    aborted_ = true;
+    abort_cycle_ = cycle_;
+    expect_commit_ = false;
+    expected_cause_ = ETN_CAUSE_ABORT;
   }
+  if (model_.load_taken()) {
+    load_running_ = true;
+    load_cycle_ = cycle_;
+    load_start_ = marks.load_start;
+    load_beside_play_ = (rw_[ETN_CTRL] & ETN_CTRL_PLAY_EN) || (play_ && play_->busy());
+    committed_ = false;
+    crc_known_ = false;
+    aborted_ = false;
+    if (model_.load_cause() == ETN_CAUSE_SWAP) expect_commit_ = false;
+  }
+  if (marks.commit == cycle_) {
+    const std::string& label = pending_.label;
+    if (!expect_commit_) fail(label + ": model commits, expected cause " + std::to_string(expected_cause_));
+    uint32_t length = static_cast<uint32_t>(pending_bytes_.size());
+    committed_ = true;
+    commit_cycle_ = cycle_ + 1;
+    crc_known_ = length >= 16;
+    crc_ = length >= 16 ? crc32_bytes(pending_bytes_.data(), length - 16) : 0;
+    end_load("committed");
+  } else if (load_running_ && !model_.load_running()) {
+    end_load("ended");
+  }
+}
+
+// The load's cause from the model against the one the testbench worked out
+// from the image, the injected response and the ABORT, and the cycle of its
+// first read against the start cycle s. A read before s + 1 fails. A first
+// read after s + 1 is noted only, because the reads may begin inside the
+// loader in s + 1 and reach the pins later.
+void Bench::end_load(const std::string& how) {
+  load_running_ = false;
+  int cause = model_.load_cause();
+  if (expected_cause_ >= 0 && cause != expected_cause_)
+    fail(pending_.label + ": load " + how + " with cause " + std::to_string(cause) + " in the model, the testbench expects " +
+         std::to_string(expected_cause_));
+  const std::vector<uint64_t>& starts = mem_.loader_request_starts();
+  if (starts.empty()) return;
+  uint64_t first = *std::min_element(starts.begin(), starts.end());
+  if (first <= load_start_)
+    fail(pending_.label + ": first read shown at cycle " + std::to_string(first) + ", the load starts in cycle " +
+         std::to_string(load_start_) + " and reads from the next cycle");
+  else if (first != load_start_ + 1 && !load_beside_play_)
+    std::printf("note: %s: first read shown at s + %llu\n", pending_.label.c_str(),
+                static_cast<unsigned long long>(first - load_start_));
 }
 
 void Bench::set_run(bool run) {
@@ -515,11 +552,13 @@ void Bench::begin_load(const LoadSpec& spec) {
     expected_cause_ = ETN_CAUSE_PARAM;
     pending_bytes_.clear();
   } else {
+    // the model reads the image at the LOAD, the scratch model judges it alone
     pending_bytes_ = gathered(spec);
     etn::RefModel scratch(params_);
     etn::LoadRegs regs{spec.base, length, spec.line, spec.stride};
     try {
       expected_cause_ = scratch.load_image(pending_bytes_, regs);
+      model_.load_image(pending_bytes_, regs);
     } catch (const std::exception& error) {
       fail(spec.label + ": model rejects the image: " + error.what());
       expected_cause_ = -1;
@@ -546,37 +585,20 @@ void Bench::begin_load(const LoadSpec& spec) {
   if (!load_running_) fail(spec.label + ": LOAD written while a load was still running");
 }
 
+// A rise of irq with the pin check off must follow a load or swap bit that
+// the model set at the end of the last cycle, and LOAD_DONE must come three
+// cycles after the trailer beat at the pins
 void Bench::on_irq_rise() {
-  if (!load_running_) {
-    fail("irq rose with no load running");
+  uint32_t enabled = rw_[ETN_IRQ_ENABLE];
+  uint32_t raised = control_irq_.raised & enabled;
+  if (raised & ETN_IRQ_LOAD_DONE) {
+    if (!mem_.watch_seen() || cycle_ != mem_.watch_cycle() + kCommitIrq)
+      fail(pending_.label + ": irq rose " + std::to_string(cycle_ - mem_.watch_cycle()) +
+           " cycles after the trailer beat, expected " + std::to_string(kCommitIrq));
     return;
   }
-  const std::string& label = pending_.label;
-  if (!expect_commit_) fail(label + ": block committed, expected cause " + std::to_string(expected_cause_));
-  if (!mem_.watch_seen()) {
-    fail(label + ": commit before the trailer beat was read");
-  } else {
-    uint64_t delay = cycle_ - mem_.watch_cycle();
-    if (delay > kCommitWithin || delay == 0)
-      fail(label + ": MODEL_OK set " + std::to_string(delay) + " cycles after the trailer beat, limit " +
-           std::to_string(kCommitWithin));
-  }
-  uint32_t length = static_cast<uint32_t>(pending_bytes_.size());
-  etn::LoadRegs regs{pending_.base, length, pending_.line, pending_.stride};
-  try {
-    int cause = model_.load_image(pending_bytes_, regs);
-    if (cause != ETN_CAUSE_OK) fail(label + ": model gives cause " + std::to_string(cause) + " for the committed image");
-  } catch (const std::exception& error) {
-    fail(label + ": model rejects the committed image: " + error.what());
-  }
-  model_ok_ = true;
-  load_running_ = false;
-  committed_ = true;
-  commit_cycle_ = cycle_;
-  cause_known_ = true;
-  cause_ = ETN_CAUSE_OK;
-  crc_known_ = length >= 16;
-  crc_ = length >= 16 ? crc32_bytes(pending_bytes_.data(), length - 16) : 0;
+  if (raised || (enabled & control_irq_.unknown)) return;
+  fail("irq rose with no enabled load or swap bit set in the model (IRQ_ENABLE " + hex(enabled) + ")");
 }
 
 // =============================================================================
@@ -587,13 +609,14 @@ namespace {
 constexpr uint32_t kIrqSpyBits[3]  = {ETN_IRQ_SPY_START, ETN_IRQ_SPY_DONE, ETN_IRQ_SPY_ERR};
 constexpr uint32_t kIrqPlayBits[3] = {ETN_IRQ_PLAY_START, ETN_IRQ_PLAY_DONE, ETN_IRQ_PLAY_ERR};
 constexpr uint32_t kIrqModelled    = ETN_IRQ_INPUT_ERR | ETN_IRQ_ORBIT_ERR | ETN_IRQ_SPY_START | ETN_IRQ_SPY_DONE |
-                                  ETN_IRQ_SPY_ERR | ETN_IRQ_PLAY_START | ETN_IRQ_PLAY_DONE | ETN_IRQ_PLAY_ERR;
-constexpr uint32_t kIrqBits        = 10;
+                                  ETN_IRQ_SPY_ERR | ETN_IRQ_PLAY_START | ETN_IRQ_PLAY_DONE | ETN_IRQ_PLAY_ERR |
+                                  kIrqBankBits;
+constexpr uint32_t kIrqBits        = 12;
 constexpr uint64_t kIrqDelay       = 40;  // service latency, cycles
 constexpr size_t   kIrqSpyFirst    = 4;
 constexpr size_t   kIrqPlayFirst   = 7;
-const char* const  kIrqNames[kIrqBits] = {"LOAD_DONE", "LOAD_ERR",  "INPUT_ERR", "ORBIT_ERR", "SPY_START",
-                                          "SPY_DONE",  "SPY_ERR",   "PLAY_START", "PLAY_DONE", "PLAY_ERR"};
+const char* const  kIrqNames[kIrqBits] = {"LOAD_DONE", "LOAD_ERR",  "INPUT_ERR", "ORBIT_ERR",  "SPY_START", "SPY_DONE",
+                                          "SPY_ERR",   "PLAY_START", "PLAY_DONE", "PLAY_ERR", "SWAP_DONE", "SWAP_ERR"};
 
 }  // namespace
 
@@ -605,8 +628,9 @@ void Bench::irq_cycle() {
   bool set = false;
   bool unsure = (enabled & ~kIrqModelled) != 0;
   std::string holding;
-  uint32_t errors = errors_.irq_bits() & enabled;
-  for (size_t bit = 2; bit < 4; ++bit)
+  uint32_t errors = (errors_.irq_bits() | (control_irq_.value & ~control_irq_.unknown)) & enabled;
+  if (enabled & control_irq_.unknown) unsure = true;
+  for (size_t bit = 0; bit < kIrqBits; ++bit)
     if (errors & (1u << bit)) {
       set = true;
       holding += std::string(holding.empty() ? "" : ", ") + kIrqNames[bit];
@@ -699,10 +723,11 @@ void Bench::finish_load() {
   wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
 
   uint32_t status = read(ETN_STATUS);
-  std::printf("note: %s: cause %u, expected %d, %llu beats read, LOAD at cycle %llu, ended by cycle %llu\n",
+  std::printf("note: %s: cause %u, expected %d, %llu beats read, LOAD at cycle %llu, start %llu, bank %d, ended by "
+              "cycle %llu\n",
               label.c_str(), ETN_STATUS_CAUSE(status), expected_cause_,
               static_cast<unsigned long long>(mem_.loader_beats()), static_cast<unsigned long long>(load_cycle_),
-              static_cast<unsigned long long>(cycle_));
+              static_cast<unsigned long long>(load_start_), model_.load_target(), static_cast<unsigned long long>(cycle_));
   uint32_t irq_status = read(ETN_IRQ_STATUS);
   bool ok = ETN_STATUS_CAUSE(status) == ETN_CAUSE_OK;
   if (ok != ((irq_status & ETN_IRQ_LOAD_DONE) != 0))
@@ -725,8 +750,8 @@ void Bench::finish_load() {
       fail(label + ": loader read " + std::to_string(mem_.loader_beats()) + " beats over " +
            std::to_string(reads.size()) + " addresses, expected each of " + std::to_string(beats) + " once");
   }
-  if (expected_cause_ == ETN_CAUSE_PARAM && mem_.loader_requests() != 0)
-    fail(label + ": " + std::to_string(mem_.loader_requests()) + " reads issued for invalid load parameters");
+  if ((expected_cause_ == ETN_CAUSE_PARAM || expected_cause_ == ETN_CAUSE_SWAP) && mem_.loader_requests() != 0)
+    fail(label + ": " + std::to_string(mem_.loader_requests()) + " reads issued for a load that ends at once");
 
   // after an error no new read may start later than the cycle after it
   uint64_t error_at = 0;
@@ -801,6 +826,10 @@ std::vector<uint8_t> Bench::make_image(const std::string& source, uint64_t seed)
 void Bench::prepare_inputs() {
   image_ = make_image(options_.model, options_.seed);
   second_image_ = options_.model.compare(0, 4, "gen:") == 0 ? make_image(options_.model, options_.seed + 1) : image_;
+  if (image_.size() == static_cast<size_t>(shape_.words()) * 16) {
+    std::mt19937_64 rng(options_.seed * 17 + 9);
+    partner_image_ = pack_image(make_partner(unpack_image(image_, shape_), rng));
+  }
 
   std::string error;
   if (options_.events.compare(0, 4, "gen:") == 0) {
@@ -829,6 +858,46 @@ LoadSpec Bench::second_load(const char* label) const {
   spec.base = kSecondBase;
   spec.label = label;
   return spec;
+}
+
+// Image with the trees of the first one and other leaves and constants, so
+// the words of the two banks differ
+LoadSpec Bench::partner_load(const char* label) const {
+  if (partner_image_.empty()) throw std::runtime_error("the model image does not fit the build, no partner image");
+  LoadSpec spec = good_load();
+  spec.image = partner_image_;
+  spec.base = kPartnerBase;
+  spec.label = label;
+  return spec;
+}
+
+// =============================================================================
+// Model banks
+// =============================================================================
+AxilWrite Bench::command(uint32_t bits) { return write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | bits); }
+
+uint32_t Bench::next_orbit() const { return model_.orbit_count() + 1; }
+
+uint64_t Bench::swap_at(uint32_t orbit) {
+  write(ETN_SWAP_ORBIT, orbit);
+  return command(ETN_CTRL_SWAP).accept_cycle;
+}
+
+void Bench::read_control() {
+  read(ETN_STATUS);
+  read(ETN_IRQ_STATUS);
+}
+
+// SWAP_DONE or SWAP_ERR reads set two cycles after the boundary
+void Bench::wait_swap(uint64_t limit) {
+  wait_until([&] { return !model_.swap_pending(); }, limit, "swap at orbit " + std::to_string(model_.swap_orbit()));
+  idle(2);
+  read_control();
+}
+
+void Bench::wait_activation(uint64_t limit) {
+  wait_until([&] { return !model_.activating(); }, limit, "activation");
+  read_control();
 }
 
 // =============================================================================
@@ -1169,7 +1238,10 @@ void Bench::test_orbit() {
   finish();
 }
 
+// Loads with RUN set go to the shadow bank and are swapped in at the next
+// orbit boundary, with short orbits so the swaps fall inside the run
 void Bench::test_load_in_run() {
+  write(ETN_ORBIT_LEN, kOrbitTest);
   load(good_load());
   set_run(true);
   start_stream();
@@ -1177,10 +1249,14 @@ void Bench::test_load_in_run() {
   run_to(total / 3);
   LoadSpec second = second_load("load in run");
   load(second);
+  swap_at(next_orbit());
+  wait_swap();
   run_to(2 * total / 3);
   LoadSpec third = good_load();
   third.label = "load back in run";
   load(third);
+  swap_at(next_orbit());
+  wait_swap();
   run_to(total);
   finish();
 }
@@ -1474,10 +1550,14 @@ void Bench::test_abort_commit() {
   if (exercised != static_cast<int>(cases.size()))
     fail("abort_commit: " + std::to_string(exercised) + " of " + std::to_string(cases.size()) + " cases placed");
 
-  // a clean load after the last ABORT commits and its tables are used
+  // a clean load after the last ABORT commits, with RUN cleared so that its
+  // tables are activated and used
   LoadSpec recover = second_load("load after the ABORT cases");
+  set_run(false);
   load(recover);
   commit_delay(recover.label);
+  wait_activation();
+  set_run(true);
   run_to(std::max<int64_t>(crossing() + 40, static_cast<int64_t>(options_.crossings)));
   finish();
 }
@@ -1508,20 +1588,28 @@ void Bench::test_stride() {
   start_stream();
   int64_t total = static_cast<int64_t>(options_.crossings);
   run_to(total / 2);
+
+  // reloads with RUN cleared, so each commit activates the image just read
   spec = good_load();
   spec.image = second_image_;
   spec.base = kStrideBase + 0x100000u;
   spec.line = 16;
   spec.stride = 48;
   spec.label = "one-beat lines";
+  set_run(false);
   load(spec);
+  wait_activation();
+  set_run(true);
   run_to(3 * total / 4);
   spec = good_load();
   spec.base = kHighBase;
   spec.line = 2000;
   spec.stride = 4112;
   spec.label = "strided load in the upper half";
+  set_run(false);
   load(spec);
+  wait_activation();
+  set_run(true);
   run_to(total);
   finish();
 }

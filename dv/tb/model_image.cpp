@@ -242,3 +242,56 @@ std::vector<std::array<int16_t, 127>> image_cuts(const std::vector<uint8_t>& ima
     }
   return cuts;
 }
+
+// ---------------------------------------------------------------------------
+// Unpacking and the partner model
+// ---------------------------------------------------------------------------
+ModelTables unpack_image(const std::vector<uint8_t>& image, const BuildShape& shape) {
+  if (image.size() < static_cast<size_t>(shape.words()) * kWord)
+    throw std::invalid_argument("image shorter than the build needs");
+  auto word = [&](int index) { return &image[static_cast<size_t>(index) * kWord]; };
+  ModelTables tables;
+  tables.shape = shape;
+  tables.trees = static_cast<int>(get_bits(word(0), 64, 16));
+  for (int c = 0; c < 4; ++c) {
+    int32_t base = static_cast<int32_t>(get_bits(word(1), 18 * c, 18));
+    int32_t threshold = static_cast<int32_t>(get_bits(word(2), 18 * c, 18));
+    tables.base[c] = base >= 0x20000 ? base - 0x40000 : base;
+    tables.threshold[c] = threshold >= 0x20000 ? threshold - 0x40000 : threshold;
+  }
+  for (int s = 0; s < kSlots; ++s) tables.slot_class[s] = static_cast<int>(get_bits(word(2), 72 + 2 * s, 2));
+  tables.cuts = image_cuts(image, shape);
+
+  int trees = kSlots * shape.engines;
+  tables.nodes.assign(static_cast<size_t>(trees) * ((1u << shape.depth) - 1), kNodePad);
+  tables.leaves.assign(static_cast<size_t>(trees) * (1u << shape.depth), 0);
+  int row = cut_row_word(shape) + shape.beats() * kCuts;
+  for (int level = 0; level < shape.depth; ++level)
+    for (int group = 0; group < shape.groups(); ++group)
+      for (int r = 0; r < kSlots << level; ++r, ++row)
+        for (int lane = 0; lane < 8 && 8 * group + lane < shape.engines; ++lane)
+          tables.nodes[tables.node_at(r >> level, 8 * group + lane, level, r & ((1 << level) - 1))] =
+              static_cast<uint16_t>(get_bits(word(row), 16 * lane, 13));
+  for (int group = 0; group < shape.groups(); ++group)
+    for (int r = 0; r < kSlots << shape.depth; ++r, ++row)
+      for (int lane = 0; lane < 8 && 8 * group + lane < shape.engines; ++lane)
+        tables.leaves[tables.leaf_at(r >> shape.depth, 8 * group + lane, r & ((1 << shape.depth) - 1))] =
+            static_cast<int16_t>(get_bits(word(row), 16 * lane, 16));
+  return tables;
+}
+
+ModelTables make_partner(const ModelTables& tables, std::mt19937_64& rng) {
+  ModelTables partner = tables;
+  for (int c = 0; c < partner.shape.classes; ++c) {
+    partner.base[c] = uniform(rng, -30000, 30000);
+    partner.threshold[c] = uniform(rng, -20000, 20000);
+  }
+  int leaves_per_tree = 1 << partner.shape.depth;
+  for (int t = 0; t < partner.trees; ++t)
+    for (int j = 0; j < leaves_per_tree; ++j) {
+      size_t index = static_cast<size_t>(t * leaves_per_tree + j);
+      int value = -partner.leaves[index] + uniform(rng, -500, 500);
+      partner.leaves[index] = static_cast<int16_t>(std::max(-32768, std::min(32767, value)));
+    }
+  return partner;
+}

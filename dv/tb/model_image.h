@@ -42,6 +42,12 @@ struct ModelTables {
 // Generator kinds: random, maxleaf, minleaf
 ModelTables make_tables(const BuildShape& shape, const std::string& kind, std::mt19937_64& rng);
 std::vector<uint8_t> pack_image(const ModelTables& tables);
+ModelTables unpack_image(const std::vector<uint8_t>& image, const BuildShape& shape);
+
+// A second model for the other bank: the same cuts and tree nodes, leaves of
+// the opposite sign with noise, and new base scores and thresholds, so that
+// the two disagree on the scores of nearly every event
+ModelTables make_partner(const ModelTables& tables, std::mt19937_64& rng);
 
 // ---------------------------------------------------------------------------
 // Image words
