@@ -543,6 +543,8 @@ class Bench {
   AxilWrite command(uint32_t bits);
   uint64_t swap_at(uint32_t orbit);
   uint32_t next_orbit() const;
+  uint64_t next_phase0() const;    // first cycle 0 of a crossing from cycle_ on, once locked
+  uint64_t next_boundary() const;  // first orbit boundary from cycle_ on by BX wrap, once locked
   void wait_swap(uint64_t limit = kSwapLimit);
   void wait_activation(uint64_t limit = kSwapLimit);
   void read_control();

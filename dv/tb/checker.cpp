@@ -130,6 +130,7 @@ void Checker::step(uint64_t cycle, bool trig_valid, const Bytes& word, etn::RefM
   if (!trig_valid) return;
 
   ++checked_;
+  if (expected.model_defined) ++bank_words_[expected.bank & 1];
   Bytes want = expected.word.bytes;
   for (const Field& item : kFields) {
     if (item.model_only && !expected.model_defined) continue;

@@ -33,6 +33,7 @@ class Checker {
   uint64_t min_latency() const { return words_ ? min_latency_ : 0; }
   uint64_t max_latency() const { return max_latency_; }
   uint64_t misses() const { return misses_; }
+  uint64_t bank_words(int bank) const { return bank_words_[bank & 1]; }  // compared with MODEL set
 
   // Model word popped for this cycle, compared or not
   const etn::Expected* released(uint64_t cycle) const { return popped_ && last_.cycle == cycle ? &last_ : nullptr; }
@@ -59,6 +60,7 @@ class Checker {
   uint64_t min_latency_ = UINT64_MAX;
   uint64_t max_latency_ = 0;
   uint64_t misses_ = 0;
+  uint64_t bank_words_[2] = {0, 0};
   bool popped_ = false;
   etn::Expected last_;
 };

@@ -878,6 +878,16 @@ AxilWrite Bench::command(uint32_t bits) { return write(ETN_CTRL, (rw_[ETN_CTRL] 
 
 uint32_t Bench::next_orbit() const { return model_.orbit_count() + 1; }
 
+// The model has stepped cycle_ - 1, whose phase and BX it gives
+uint64_t Bench::next_phase0() const { return cycle_ + static_cast<uint64_t>(kPhases - 1 - model_.phase()); }
+
+uint64_t Bench::next_boundary() const {
+  uint64_t length = std::max<uint32_t>(rw_.at(ETN_ORBIT_LEN) & 0xFFFu, 1);
+  uint64_t bx = model_.bx();
+  uint64_t crossings = bx + 1 >= length ? 0 : length - 1 - bx;
+  return next_phase0() + kPhases * crossings;
+}
+
 uint64_t Bench::swap_at(uint32_t orbit) {
   write(ETN_SWAP_ORBIT, orbit);
   return command(ETN_CTRL_SWAP).accept_cycle;
@@ -1771,6 +1781,9 @@ int Bench::run() {
   }
   stop_at_limit_ = false;
   error_report();
+  std::printf("note: %s: words compared with MODEL set, bank 0 %llu, bank 1 %llu\n", options_.test.c_str(),
+              static_cast<unsigned long long>(checker_.bank_words(0)),
+              static_cast<unsigned long long>(checker_.bank_words(1)));
   if (options_.check && checker_.checked() == 0) fail("no trigger word was compared");
   if (options_.check && (checker_.min_latency() != 90 || checker_.max_latency() != 90) && checker_.words())
     fail("latency " + std::to_string(checker_.min_latency()) + " to " + std::to_string(checker_.max_latency()) +
