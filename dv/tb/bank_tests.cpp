@@ -538,7 +538,7 @@ void Bench::test_bank() {
     }
 
     // next orbit whose boundary leaves room for the writes before it
-    uint32_t orbit_ahead(int64_t room = 2 * kSwapMargin) const {
+    uint32_t orbit_ahead(int64_t room = 4 * kSwapMargin) const {
       int64_t n = b.crossing() + room;
       return static_cast<uint32_t>(n / kBankOrbit + 1);
     }
