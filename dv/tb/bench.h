@@ -451,7 +451,7 @@ struct LoadSpec {
   uint32_t inject_offset = 0;
   uint32_t inject_resp = kRespOkay;
   bool need_outstanding = false;  // reads must be outstanding at the injected beat
-  int forced_cause = -1;          // cause the scenario causes, such as ABORT
+  int forced_cause = -1;          // cause the scenario causes, such as ABORT or SWAP
   uint32_t load_strb = 0xF;       // WSTRB of the LOAD write, lanes left low carry ones
   std::string label = "load";
 };
@@ -541,6 +541,8 @@ class Bench {
   // activation and the interrupt bits have settled, then read STATUS and
   // IRQ_STATUS. Every read is compared with the model.
   AxilWrite command(uint32_t bits);
+  AxilWrite command_at(uint64_t cycle, uint32_t bits);  // accepted in cycle, or fails
+  uint64_t write_lag();  // issue to acceptance on an idle port, probed at the first call
   uint64_t swap_at(uint32_t orbit);
   uint32_t next_orbit() const;
   uint64_t next_phase0() const;    // first cycle 0 of a crossing from cycle_ on, once locked
@@ -633,6 +635,7 @@ class Bench {
   bool aborted_ = false;
   bool load_beside_play_ = false;
   uint64_t load_start_ = 0;
+  int64_t write_lag_ = -1;
 
   // hooks
   std::function<void(const AxilWrite&, uint64_t)> after_accept_;

@@ -876,6 +876,34 @@ LoadSpec Bench::partner_load(const char* label) const {
 // =============================================================================
 AxilWrite Bench::command(uint32_t bits) { return write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | bits); }
 
+// A write of IRQ_ENABLE with its own value, presented at once, measures the
+// lag. The port must give the same lag every time.
+uint64_t Bench::write_lag() {
+  for (int probe = 0; probe < (write_lag_ < 0 ? 2 : 0); ++probe) {
+    wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
+    WriteHandle handle = axil_.write(ETN_IRQ_ENABLE, rw_[ETN_IRQ_ENABLE], 0xF, 0, 0);
+    wait_until([&] { return handle->done; }, kAccessLimit, "probe write");
+    int64_t seen = static_cast<int64_t>(handle->accept_cycle - handle->start_cycle);
+    if (write_lag_ >= 0 && seen != write_lag_)
+      throw std::runtime_error("write acceptance lag " + std::to_string(seen) + " after " + std::to_string(write_lag_));
+    write_lag_ = seen;
+  }
+  return static_cast<uint64_t>(write_lag_);
+}
+
+AxilWrite Bench::command_at(uint64_t cycle, uint32_t bits) {
+  uint64_t lag = write_lag();
+  wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
+  if (cycle < cycle_ + lag) throw std::runtime_error("command for cycle " + std::to_string(cycle) + " issued too late");
+  wait_until([&] { return cycle_ + lag == cycle; }, cycle - cycle_, "command cycle");
+  WriteHandle handle = axil_.write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | bits, 0xF, 0, 0);
+  wait_until([&] { return handle->done; }, kAccessLimit, "command write");
+  if (handle->accept_cycle != cycle)
+    fail("command " + hex(bits) + " accepted in cycle " + std::to_string(handle->accept_cycle) + ", planned " +
+         std::to_string(cycle) + ", the case was not exercised");
+  return *handle;
+}
+
 uint32_t Bench::next_orbit() const { return model_.orbit_count() + 1; }
 
 // The model has stepped cycle_ - 1, whose phase and BX it gives
