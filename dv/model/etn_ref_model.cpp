@@ -177,7 +177,6 @@ struct Loader {
   uint64_t idle_from = 0;   // Closing: first cycle with BUSY clear
   bool drain_known = true;  // Closing: DRAIN set up to idle_from
   uint64_t drain_from = 0;  // Drain: the one cycle DRAIN is known to read set
-  uint64_t wait_open = 0;   // LOAD_WAIT left open up to this cycle
   int image_cause = kCauseOk;
   uint32_t trailer = 0;     // image word of the trailer
   bool commit_due = false;
@@ -727,7 +726,6 @@ void RefModel::Impl::load_command(const CycleIn& in, const Start& start) {
   load_taken = true;
   milestones.load_accept = now;
   model_ok = false;
-  loader.wait_open = 0;
   if (start.pending) {
     loader.target = -1;
     close(now + 3, true, kCauseSwap);
@@ -741,9 +739,6 @@ void RefModel::Impl::load_command(const CycleIn& in, const Start& start) {
   const LoadRegs& regs = in.load_regs;
   if (regs.length == 0 || regs.length % 16 != 0 || regs.line == 0 || regs.line % 16 != 0 || regs.stride % 16 != 0 ||
       regs.base % 16 != 0 || regs.stride < regs.line) {
-    // Section 9.1 ends the load at once, but 12.2 would have it wait for the
-    // bank, so LOAD_WAIT is left open over the wait it would have had.
-    if (taken[target] && last_decide[target] + 1 > now) loader.wait_open = last_decide[target] + 1;
     close(now + 3, true, kCauseParam);
     return;
   }
@@ -847,7 +842,6 @@ Control RefModel::Impl::control() const {
       result.irq_unsure = kIrqLoadErr;
       break;
   }
-  if (now <= loader.wait_open) result.known &= ~kStatLoadWait;
   result.irq_set = irq_set;
   return result;
 }

@@ -1485,26 +1485,30 @@ void test_bank_drain_wait() {
 void test_bank_meeting_points() {
   Params p{16, 4, 4, 1};
 
-  // SWAP, ABORT and LOAD accepted in the boundary cycle
-  for (uint32_t command : {kSwap, kAbort, kLoad}) {
+  // SWAP, ABORT, LOAD, and LOAD with SWAP accepted in the boundary cycle
+  for (uint32_t command : {kSwap, kAbort, kLoad, kLoad | kSwap}) {
     BankRig r(p, 3);
     make_ready(r);
     int active = r.model.active_bank();
     uint64_t b = swap_next(r);
     r.run_to(b);
     r.tick(command);
-    std::string name = command == kSwap ? "SWAP at b" : command == kAbort ? "ABORT at b" : "LOAD at b";
+    bool with_load = (command & kLoad) != 0;
+    std::string name = command == kSwap    ? "SWAP at b"
+                       : command == kAbort ? "ABORT at b"
+                       : command == kLoad  ? "LOAD at b"
+                                           : "LOAD with SWAP at b";
     check(r.model.active_bank() == 1 - active && !r.bit(etn::kStatSwapPend), name + ": the swap takes effect");
-    int cause = command == kSwap ? etn::kSwapPending : etn::kSwapDone;
+    int cause = command == kSwap ? etn::kSwapPending : command == (kLoad | kSwap) ? etn::kSwapWithLoad : etn::kSwapDone;
     check_eq(r.swap_cause(), cause, name + ": SWAP_CAUSE");
-    if (command == kLoad)
+    if (with_load)
       check(r.bit(etn::kStatBusy) && r.bit(etn::kStatDrain) && !r.bit(etn::kStatModelOk) &&
                 r.model.bank_valid(0) && r.model.bank_valid(1),
             name + ": refused LOAD busy and draining, valid bits kept");
     r.tick();
-    uint32_t want = command == kSwap ? (etn::kIrqSwapDone | etn::kIrqSwapErr) : etn::kIrqSwapDone;
+    uint32_t want = (command & kSwap) ? (etn::kIrqSwapDone | etn::kIrqSwapErr) : etn::kIrqSwapDone;
     check_eq(r.irq(), want, name + ": interrupts at the end of b + 1");
-    if (command == kLoad) {
+    if (with_load) {
       check(r.bit(etn::kStatBusy) && r.bit(etn::kStatDrain), name + ": b + 2 busy");
       r.tick();
       check(!r.bit(etn::kStatBusy) && !r.bit(etn::kStatDrain) && r.cause() == etn::kCauseSwap &&
@@ -1648,6 +1652,29 @@ void test_bank_load_ends() {
     check(thrown, "SWAP during a drain of unknown length is refused by the model");
     r.model.loader_idle();
     check_eq(r.cause(), etn::kCauseSlverr, "cause SLVERR");
+  }
+  {
+    BankRig r(p, 2);
+    make_ready(r);
+    uint64_t b = swap_next(r);
+    r.run_to(b - 3);
+    r.base.load_regs.line = 8;
+    r.tick(kLoad);
+    check(r.bit(etn::kStatBusy) && r.bit(etn::kStatDrain), "LOAD with invalid parameters and a swap pending: busy");
+    r.idle(2);
+    check_eq(r.cause(), etn::kCauseSwap, "LOAD with invalid parameters and a swap pending refused with cause SWAP");
+    r.run_to(b + 1);
+    int target = 1 - r.model.active_bank();
+    uint64_t w = r.now();
+    r.tick(kLoad);
+    check(!r.bit(etn::kStatLoadWait) && !r.model.bank_valid(target) && !r.bit(etn::kStatModelOk) &&
+              r.model.load_target() == target,
+          "PARAM one cycle after a swap: no wait, target and MODEL_OK clear");
+    r.tick();
+    r.tick();
+    check(!r.bit(etn::kStatBusy) && !r.bit(etn::kStatLoadWait) && r.cause() == etn::kCauseParam &&
+              r.model.milestones().load_end == w + 2,
+          "PARAM one cycle after a swap: idle from w + 3");
   }
   {
     BankRig r(p);
