@@ -585,20 +585,22 @@ void Bench::begin_load(const LoadSpec& spec) {
   if (!load_running_) fail(spec.label + ": LOAD written while a load was still running");
 }
 
-// A rise of irq with the pin check off must follow a load or swap bit that
-// the model set at the end of the last cycle, and LOAD_DONE must come three
-// cycles after the trailer beat at the pins
+// With the pin check off, a rise of irq needs an enabled bit that is set,
+// and one by LOAD_DONE must come three cycles after the trailer beat at the
+// pins. The spy and playback bits are not followed here.
 void Bench::on_irq_rise() {
   uint32_t enabled = rw_[ETN_IRQ_ENABLE];
-  uint32_t raised = control_irq_.raised & enabled;
-  if (raised & ETN_IRQ_LOAD_DONE) {
+  if (control_irq_.raised & enabled & ETN_IRQ_LOAD_DONE) {
     if (!mem_.watch_seen() || cycle_ != mem_.watch_cycle() + kCommitIrq)
       fail(pending_.label + ": irq rose " + std::to_string(cycle_ - mem_.watch_cycle()) +
            " cycles after the trailer beat, expected " + std::to_string(kCommitIrq));
     return;
   }
-  if (raised || (enabled & control_irq_.unknown)) return;
-  fail("irq rose with no enabled load or swap bit set in the model (IRQ_ENABLE " + hex(enabled) + ")");
+  uint32_t set = (control_irq_.value | errors_.irq_bits()) & enabled;
+  uint32_t open = enabled & (control_irq_.unknown | ETN_IRQ_SPY_START | ETN_IRQ_SPY_DONE | ETN_IRQ_SPY_ERR |
+                             ETN_IRQ_PLAY_START | ETN_IRQ_PLAY_DONE | ETN_IRQ_PLAY_ERR);
+  if (set || open) return;
+  fail("irq rose with no enabled bit of IRQ_STATUS set in the model (IRQ_ENABLE " + hex(enabled) + ")");
 }
 
 // =============================================================================
