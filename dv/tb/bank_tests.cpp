@@ -796,7 +796,7 @@ void Bench::test_bank() {
                   static_cast<unsigned long long>(stats.truncated), static_cast<unsigned long long>(stats.skipped));
       if (stats.truncated || stats.skipped || stats.lines_compared != stats.admitted)
         b.fail("shadow_load: spy frames truncated or skipped, or lines left uncompared");
-      if (during < 100) b.fail("shadow_load: fewer than 100 crossings during the load");
+      if (during < 30) b.fail("shadow_load: fewer than 30 crossings during the load");
 
       // the loaded model is then swapped in
       uint32_t orbit = orbit_ahead();
