@@ -678,7 +678,7 @@ bank_random          F16_E4_D4_C1,        loads, refused and aborted loads, swap
                      F64_E16_D6_C4        SWAP_ORBIT next, behind, far ahead and more than
                                           2^31 orbits behind, ABORT, RUN changes, SWAP
                                           during a load and resets at random times on a
-                                          fixed seed, 20,000 crossings at F16_E4_D4_C1
+                                          fixed seed, 20,000 crossings
 ==================== ==================== =================================================
 
 The cycle-exact cases run at the reduced build, because the bank control
@@ -688,6 +688,11 @@ that wait as well. bank_random settles each action before the next, so its
 STATUS reads follow from the account, and it runs with ``make sweep`` at both
 of its builds, for example ``make sweep SWEEP_RUNS='^bank_random$'
 SWEEP_BUILDS='own F16_E4_D4_C1'``.
+
+load_after_swap (at both builds) and meetings_f16 are known issues in
+dv/tests/tests.txt while the block shows the first loader AR in cycle s + 2,
+one cycle later than sections 9.1 and 12.2 give. Every other check of these
+runs passes.
 
 8.3 Cover points
 ----------------

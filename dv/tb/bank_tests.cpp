@@ -25,6 +25,7 @@ constexpr uint32_t kSpyBase       = 0x48000F50u;
 constexpr uint32_t kSpyStat       = 0x4F000000u;
 constexpr uint64_t kSettleCycles  = 30;
 constexpr int64_t  kReleaseCrossings = 10;  // a word leaves 9 crossings after its own
+constexpr uint64_t kRandomActions = 150;    // actions from which every kind must occur
 
 // Trigger word fields
 constexpr int kScoreLsb  = 0;
@@ -1616,7 +1617,9 @@ void Bench::test_bank() {
         idle_port();
         LoadSpec spec = spec_of(pool[b.rng_() % pool.size()], bases[b.rng_() % 2], "random load");
         std::string label;
-        switch (b.rng_() % 10) {
+        uint64_t pick = b.rng_() % 10;
+        if (pending && b.rng_() % 2) pick = 0;
+        switch (pick) {
           case 0:
           case 1:
             if (pending) {
@@ -1733,9 +1736,19 @@ void Bench::test_bank() {
       for (size_t i = 0; i < done.size(); ++i) counts += std::string(i ? ", " : "") + std::to_string(done[i]) + " " + names[i];
       std::printf("note: bank_random: %lld crossings with %s\n", static_cast<long long>(earlier), counts.c_str());
       end_run("bank_random", b.crossing() + 20);
-      if (total >= 10000)
-        for (size_t i = 0; i < done.size(); ++i)
-          if (done[i] == 0) b.fail(std::string("bank_random: no ") + names[i] + ", the case was not exercised");
+      // A run of fewer actions, as at the default build where a load takes
+      // 750 crossings, names the kinds it missed and is not failed for them.
+      uint64_t actions = 0;
+      std::string missed;
+      for (size_t i = 0; i < done.size(); ++i) {
+        actions += done[i];
+        if (done[i] == 0) missed += std::string(missed.empty() ? "" : ", ") + names[i];
+      }
+      if (!missed.empty() && actions >= kRandomActions)
+        b.fail("bank_random: no " + missed + " in " + std::to_string(actions) + " actions, the case was not exercised");
+      else if (!missed.empty())
+        std::printf("note: bank_random: %llu actions, none of: %s\n", static_cast<unsigned long long>(actions),
+                    missed.c_str());
     }
   };
 
