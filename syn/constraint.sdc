@@ -23,8 +23,8 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 # latency of the core clock before clock tree synthesis, after which the
 # propagated tree replaces it. With minimum port delays of 125 ps, hold holds
 # at the ports without buffers while the tree's insertion delay stays within
-# about 110 ps below and 170 ps above this figure, which the units laid out
-# alone meet (100 to 300 ps).
+# about 110 ps below and 170 ps above this figure. The insertion delays
+# measured in the unit layouts are given in the layout table of the README.
 set io_clock_name  io_clock
 set tree_latency   200
 create_clock -name $io_clock_name -period $clk_period

@@ -191,9 +191,9 @@ every cycle in which `rst_n` is low). Port delays are taken against a virtual
 clock with a source latency of 200 ps, which stands for the clock tree of the
 logic on the far side of each port, and the same figure is the ideal latency
 of the core clock before clock tree synthesis. The figure was 300 ps until the
-units were laid out alone, where the insertion delay measured after clock
-tree synthesis was 100 to 230 ps and 300 ps left hold violations at the
-outputs at the BC corner (see Layout).
+units were laid out alone, where 300 ps left hold violations at the outputs
+at the BC corner. The insertion delay measured after clock tree synthesis in
+each unit is given in the layout table (see Layout).
 
 ## Layout
 
