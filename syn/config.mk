@@ -85,10 +85,9 @@ export CORE_UTILIZATION = 10
 endif
 
 # Units with RAM macros get a fixed core, because the utilization rule leaves
-# no room for the macro halos. The engine's leaf RAM is 166.6 um tall, and
-# binning holds 64 macros.
+# no room for the macro halos. The engine's leaf RAM is 166.6 um tall.
 ETN_CORE_SIDE_engine   = 220
-ETN_CORE_SIDE_binning  = 340
+ETN_CORE_SIDE_binning  = 265
 ETN_CORE_SIDE_event_in = 90
 ETN_CORE_SIDE_playback = 110
 ETN_CORE_SIDE_bin_lane = 120
@@ -97,4 +96,10 @@ ifneq ($(ETN_CORE_SIDE),)
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 $(ETN_CORE_SIDE) $(ETN_CORE_SIDE)
 export CORE_AREA = 5 5 $(shell expr $(ETN_CORE_SIDE) - 5) $(shell expr $(ETN_CORE_SIDE) - 5)
+endif
+
+# The 64 cut RAMs of binning are placed on the power strap pitch by a script,
+# because the macro placer put some of the narrow ones between two straps
+ifeq ($(ETN_UNIT),binning)
+export MACRO_PLACEMENT_TCL = $(ETN_ROOT)/syn/binning_macros.tcl
 endif
