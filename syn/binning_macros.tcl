@@ -14,6 +14,7 @@
 # -----------------------------------------------------------------------------
 set strap_pitch  5.4
 set strap_inset  0.81
+set pin_grid     0.048
 set lane_width   22
 set row_pitch    56.7
 set first_slot   3
@@ -58,6 +59,12 @@ foreach inst [$block getInsts] {
   set slot [expr {$first_slot + ($lane / 4) * $lane_width + $slot}]
   set x [expr {$core_x + $slot * $strap_pitch - $strap_inset}]
   set y [expr {$core_y + $first_row_y + ($lane % 4) * $row_pitch + $height}]
+
+  # The RAM pins sit 0.012 um off a 0.048 um grid, as do the M4 and M5
+  # tracks, so the origin is rounded to that grid. Off the tracks the router
+  # found no access to the pins (DRT-0418) and failed on them.
+  set x [expr {round($x / $pin_grid) * $pin_grid}]
+  set y [expr {round($y / $pin_grid) * $pin_grid}]
 
   $inst setOrient R0
   $inst setLocation [expr {round($x * $dbu)}] [expr {round($y * $dbu)}]
