@@ -181,8 +181,10 @@ synth:
 # out one unit, and make -j N pnr runs N units side by side.
 .PHONY: pnr gate
 
-# Binning is laid out as one of its eight identical lanes, because the power
-# grid of the whole unit leaves one of its 64 macros unconnected (PDN-0233).
+# Binning is laid out as one of its eight identical lanes. With its RAMs
+# placed by syn/binning_macros.tcl the whole unit gets a full power grid, but
+# its detailed routing grew past 8.7 GB and was stopped for lack of memory
+# while other units were routed beside it, so it has not been finished.
 PNR_UNITS   := event_in bin_lane bin_bank engine score_reduce decision latency_seq \
                model_loader spy playback axi_port regs
 PNR_OTHERS  := binning
