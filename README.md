@@ -121,8 +121,8 @@ measured it.
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | +478 ps before placement, no wire parasitics, 0 failing of 12,676 endpoints | `make synth` |
 | Gate-level run of F16_E4_D4_C1, synthesized netlist | every word right | 419 words, 0 failures | `make gate` |
 | Reset from X, F16_E4_D4_C1 netlist in Icarus | every control output known | 1,190 checks passed in 82 cycles | `make gate` |
-| Layout of the default build unit by unit | every unit routed, no DRC, no negative slack at WC and BC | 9 of 12 units pass (event input, binning lane, score reduction, decision, latency sequencer, model loader, spy, playback, AXI4 port), 3 not finished (bin banks, engine, registers, see Layout) | `make pnr` |
-| Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | 8 units pass in 108 cycles each, the binning lane has no control output, 3 units have no routed netlist | `make gate-units` |
+| Layout of the default build unit by unit | every unit routed, no DRC, no negative slack at WC and BC | 12 of 12 units pass, binning laid out as one lane, the whole binning unit not finished (see Layout) | `make pnr` |
+| Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | 10 units pass in 108 cycles each, the binning lane and the engine have no reset or control output | `make gate-units` |
 
 The targets of that CI run, which ran side by side (coverage after test),
 took the wall and CPU times given in the following table. Layouts of
@@ -205,11 +205,32 @@ unit and `make -j N pnr` runs N units side by side. The units are the event
 input, one binning lane (bin_lane), the bin banks, one tree engine (the 16
 are identical), score reduction, decision, latency sequencer, model loader,
 spy, playback, AXI4 port, and the registers with the AXI4-Lite subordinate
-(regs). Binning is laid out as one of its eight identical lanes, because in
-two layouts of the whole unit (cores of 320 and 340 um) the power grid left
-one of its 64 macros unconnected (PDN-0233). The feature pipeline of
-`etn_binning` around the lanes is therefore not laid out. `etn_top` holds no
-logic of its own, only the wiring between the units.
+(regs). Binning is laid out as one of its eight identical lanes, and the
+feature pipeline of `etn_binning` around the lanes is therefore not laid out.
+`etn_top` holds no logic of its own, only the wiring between the units.
+
+The whole binning unit has no finished layout. In two layouts with the macro
+placer (cores of 320 and 340 um) the power grid left one of its 64 macros
+unconnected (PDN-0233), because the 512x8 and 64x20 RAMs are narrower than
+the 5.4 um strap pitch. `make pnr UNIT=binning` therefore places the RAMs
+with syn/binning_macros.tcl on strap slots, with origins on the pin track
+grid, on a 265 um die, and the grid then reaches every macro. Two layouts
+with that placement passed global routing and were stopped in detailed
+routing for lack of memory, at 12.5 GB and at 8.7 GB with other layouts
+routing beside them, and a third, alone on the machine, was past 18 GB in
+the first iteration of detailed routing (about 1,700 violations open) when
+it was stopped. The figures of the second, with estimated parasitics at WC
+after global routing, are given in the following table.
+
+| Figure | Value |
+|---|---|
+| Macros placed, all on the power grid | 64 of 64 |
+| Design area, utilization of the 255 um core | 12,086 um2, 19 % |
+| Worst setup slack after placement, clock tree, global routing | +357.6, +254.6, +290.9 ps |
+| Worst hold slack after global routing | +24.7 ps |
+| Hold buffers | 3,023 |
+| Clock latency to flops, to macros, skew | up to 624.6 ps, up to 442.3 ps, 178 ps |
+| Global routing overflow | none |
 
 A unit's interface ports become flat ports in synthesis (`csr.run` becomes
 `csr_run`). Units with RAM macros get a fixed core (engine 220 um, event
@@ -247,8 +268,9 @@ placement with at least 140 ps to spare.
 
 The layouts below were made by `make pnr` from the synthesized RTL of this
 version (unchanged since commit d3ce72a) and the config and SDC of commit
-b2a1397 (unchanged since), with `PNR_CORES=2` and up to ten units side by
-side on one 8-core machine, so the run times are long. Core area is the cell area
+b2a1397 (since then changed only in the settings of the whole binning unit),
+with `PNR_CORES` of 2 to 4 and up to ten units side by side on one 8-core
+machine, so the run times are long. Core area is the cell area
 over the utilization that the flow reports. Slack is in ps after clock tree
 synthesis with extracted parasitics, and the insertion delay and skew are
 those of the core clock at its rising edge against the SDC's figure of
@@ -263,11 +285,20 @@ those of the core clock at its rising edge against the SDC's figure of
 | etn_latency_seq | 883 | 0 | 628 | +874.7 | +57.9 | +954.9 | +30.2 | 0 | 102 to 227, 125 | 24 | PASS |
 | etn_model_loader | 3784 | 0 | 1709 | +104.6 | +38.5 | +183.2 | +16.1 | 10 | 90 to 232, 142 | 45 | PASS |
 | etn_axi_port | 1630 | 0 | 564 | +49.2 | +103.3 | +172.3 | +40.0 | 0 | 56 to 123, 67 | 24 | PASS |
-| etn_bin_bank | | | | +495.9 setup after global routing | no hold violation after global routing | | | | | | not finished |
-| etn_engine | | | | +296.7 setup after global routing | no hold violation after global routing | | | | | | not finished |
+| etn_bin_bank | 7804 | 0 | 10723 | +530.3 | +92.7 | +925.1 | +41.1 | 0 | 125 to 264, 140 | 84 | PASS |
+| etn_engine | 4874 | 8 | 44225 | +298.5 | +72.3 | +706.5 | +11.3 | 30 | 83 to 235, 151 | 74 | PASS |
 | etn_spy | 5847 | 9 | 8550 | +197.0 | +101.5 | +353.7 | +20.2 | 157 | 80 to 174, 94 | 35 | PASS |
 | etn_playback | 3023 | 4 | 9950 | +50.2 | +54.4 | +129.7 | +15.5 | 150 | 130 to 289, 159 | 25 | PASS |
-| etn_regs | | | | +121.8 setup after global routing | no hold violation after global routing | | | | | | not finished |
+| etn_regs | 4784 | 0 | 2350 | +137.7 | +91.2 | +339.3 | +41.4 | 0 | 103 to 267, 164 | 92 | PASS |
+
+The worst WC setup path of the engine starts at the input port
+`bank_level_bins[432]`, which carries 1,250 ps of input delay, and runs
+through the level-0 bin select and the compare to the address pin
+`addr_in[0]` of the level-1 node RAM (fakeram_64x20), with +298.5 ps of
+slack. Its worst path inside the unit starts at the output `rd_out[12]` of
+the level-2 node RAM (fakeram_64x20) and runs through the level-2 bin select
+and the compare to `addr_in[0]` of the level-3 node RAM (fakeram7_128x64),
+arriving at 1,560.7 ps with +1,100.8 ps of slack.
 
 `make gate` runs the flow's synthesis of the reduced build F16_E4_D4_C1 in
 its own folder, then two checks on the netlist. The first is etna_sim, built by
@@ -294,23 +325,20 @@ target, and `GATE_STAGE=synth` takes the synthesized netlists instead.
 
 ## Known issues
 
-This version is not release 1.0: `make pnr` has not passed for every unit.
-Each line gives an open item and its reason.
+This version is not release 1.0. All 12 units pass `make pnr`, but the
+whole binning unit has no finished layout after two attempts with its fixed
+macro placement. Each line gives an open item and its reason.
 
-- Three units have no finished layout: the bin banks, the tree engine and
-  the registers. Detailed routing of the engine was stopped when the machine
-  ran out of memory, and that of the registers was stopped to make room for
-  the CI run. Their second layouts were still in detailed routing when this
-  version was closed, as was the only layout of the bin banks after about
-  100 minutes. Up to ten layouts and the test targets shared 24 GB. After
-  global routing, with estimated parasitics, none of the three had a setup or
-  hold violation (the table above gives the worst setup slack). The 64:1 bin
-  select inside the engine is therefore not yet timed after layout.
-- Binning is laid out as one lane, because the power grid of the whole unit
-  left one of its 64 macros unconnected (PDN-0233) in two layouts. The
-  feature pipeline of `etn_binning` around the lanes is not laid out, and
-  the bin banks, engine and binning are not laid out together, so the 64:1
-  bin select is timed inside one engine only.
+- The whole binning unit is not laid out. With syn/binning_macros.tcl every
+  macro is on the power grid, but detailed routing needed more than the
+  machine's 24 GB less the other jobs (above 18 GB in its first iteration).
+  The feature pipeline of `etn_binning` around the lanes is therefore not
+  laid out. Its layout before detailed routing had 3,023 hold buffers and
+  clock latencies up to 625 ps, and a smaller die or a split of the unit
+  would shorten both, which has not been tried.
+- The bin banks, engine and binning are not laid out together, so the 64:1
+  bin select is timed inside one engine only, from the port budget of its
+  bin inputs.
 - The units are laid out alone, each with its own clock tree. A layout of
   the whole block would need one balanced tree whose insertion delay stays
   near the SDC's 200 ps, which has not been shown. The earlier layout of the
