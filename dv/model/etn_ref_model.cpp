@@ -725,6 +725,7 @@ void RefModel::Impl::load_command(const CycleIn& in, const Start& start) {
   if (start.busy) return;
   load_taken = true;
   milestones.load_accept = now;
+  milestones.load_start = now;
   model_ok = false;
   if (start.pending) {
     loader.target = -1;

@@ -581,8 +581,37 @@ void Bench::begin_load(const LoadSpec& spec) {
   write(ETN_MODEL_LINE, spec.line);
   write(ETN_MODEL_STRIDE, spec.stride);
   uint32_t lanes = etn::strobe_lanes(spec.load_strb);
-  write(ETN_CTRL, (((rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD) & lanes) | ~lanes, spec.load_strb);
-  if (!load_running_) fail(spec.label + ": LOAD written while a load was still running");
+  uint32_t value = (((rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD) & lanes) | ~lanes;
+  AxilWrite written;
+  if (params_ok) {
+    written = write(ETN_CTRL, value, spec.load_strb);
+  } else {
+    // STATUS polled beside the LOAD write, every two cycles, so the model
+    // compares BUSY and DRAIN in w + 1 or w + 2 and the cause from w + 3
+    WriteHandle handle = axil_.write(ETN_CTRL, value, spec.load_strb, 0, 0);
+    std::vector<ReadHandle> polls;
+    for (int i = 0; i < 5; ++i) {
+      polls.push_back(axil_.read(ETN_STATUS, 0));
+      polls.back()->r_hold = 0;
+    }
+    wait_until([&] { return handle->done && polls.back()->done; }, kAccessLimit, "LOAD write and STATUS polls");
+    written = *handle;
+    read(ETN_CTRL);
+    bool busy = false;
+    bool ended = false;
+    for (const ReadHandle& poll : polls) {
+      busy = busy || (poll->ar_cycle > written.accept_cycle && poll->ar_cycle <= written.accept_cycle + 2);
+      ended = ended || poll->ar_cycle >= written.accept_cycle + 3;
+    }
+    if (!busy || !ended)
+      fail(spec.label + ": no STATUS read in cycle w + 1 or w + 2 and one from w + 3 (LOAD in cycle " +
+           std::to_string(written.accept_cycle) + "), the end of the load was not compared");
+  }
+
+  // A load with invalid parameters has ended by now, so the LOAD is checked
+  // as taken in its acceptance cycle rather than as still running
+  if (!written.accepted || load_cycle_ != written.accept_cycle)
+    fail(spec.label + ": LOAD not taken in its acceptance cycle, a load was still running");
 }
 
 // With the pin check off, a rise of irq needs an enabled bit that is set,
