@@ -235,6 +235,25 @@ the memory model, which retires a read at RLAST and so never counts more
 than the port. The play_load runs print the largest such count beside the
 load time.
 
+The play_load runs and all_at_once also check the bound of 15 playback
+reads. A playback AR is counted against the next loader read only in a cycle
+in which that read may go: fewer than 2 loader reads hold their places at the
+port (from the AR handshake to the cycle after RLAST), and, for a read with
+cut rows, the cut queue of section 12.2 surely has room for all of them. The
+room is worked out from the image words of the loader reads issued and the
+drain rule taken at its slowest. A cut row whose beat is at the pins in cycle
+c is written by cycle max(c + 1, W) + 10, where W is the write of the row
+10 - BEATS places ahead of it, its room shows at the pins two cycles later,
+and no row counts as written while the timebase is unlocked. The count is
+made when the loader read is issued, and the run fails above 15. Counting at
+the pins between two loader ARs no longer measures the bound, because the
+reads that pass while the places or the cut queue hold the loader read are
+not bounded. The runs print the largest count, the number of loader reads
+that waited for a playback read, and the playback reads left out for places
+and for the cut queue. The slow drain leaves out the reads of about one
+crossing before each read with cut rows, so the count is exact only for the
+reads after the cut rows. At seed 11 play_load_strided reaches 15.
+
 Spy runs also run on F16_E4_D4_C1 and F64_E16_D8_C4, and playback runs on
 F16_E4_D4_C1, F32_E5_D5_C2 and F64_E4_D4_C4. The model self-tests (dv/model/test_ref_model
 and dv/model/test_spy_model) run with the unit testbenches.

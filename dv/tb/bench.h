@@ -753,6 +753,24 @@ class Bench {
   uint64_t play_reads_in_load_ = 0;
   uint64_t play_between_ = 0;
   uint64_t play_between_max_ = 0;
+
+  // loader reads that may go, against the bound of 15 playback reads
+  struct BoundRead {
+    uint64_t ar = 0;
+    uint64_t last = UINT64_MAX;  // cycle of its RLAST beat
+  };
+  void bound_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory);
+  int bound_hold(uint64_t cycle, uint64_t cut_rows) const;
+  uint64_t bound_word(uint32_t addr) const;
+  uint64_t bound_load_ = UINT64_MAX;
+  std::deque<BoundRead> bound_reads_;
+  std::vector<uint64_t> bound_written_;  // cut rows in arrival order, cycle by which each is surely written
+  uint64_t bound_cut_issued_ = 0;      // cut rows in the loader reads issued
+  std::vector<uint64_t> bound_play_;   // playback AR cycles since the last loader AR
+  uint64_t bound_max_ = 0;             // playback reads while one loader read may go
+  uint64_t bound_waits_ = 0;           // loader reads with a playback read while they may go
+  uint64_t bound_room_held_ = 0;       // playback reads while the cut queue holds the loader read
+  uint64_t bound_place_held_ = 0;      // playback reads while 2 loader reads hold their places
   int play_held_max_ = 0;
   uint64_t play_reads_exact_ = 0;
   uint64_t play_reads_unsure_ = 0;

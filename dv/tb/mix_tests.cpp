@@ -328,6 +328,10 @@ void Bench::test_all_at_once() {
               static_cast<unsigned long long>(commit_cycle_ - load_cycle_), static_cast<unsigned long long>(misses_before),
               static_cast<unsigned long long>(misses_load), static_cast<unsigned long long>(misses_after),
               static_cast<long long>(last_miss), static_cast<unsigned long long>(play_between_max_));
+  std::printf("note: all_at_once: at most %llu playback reads while a loader read could go, over %llu loader reads; "
+              "%llu playback reads while 2 loader reads held their places and %llu while the cut queue lacked room\n",
+              static_cast<unsigned long long>(bound_max_), static_cast<unsigned long long>(bound_waits_),
+              static_cast<unsigned long long>(bound_place_held_), static_cast<unsigned long long>(bound_room_held_));
   std::printf("note: all_at_once: %llu register reads and %llu writes issued in the background, %llu counter reads "
               "compared exactly\n",
               static_cast<unsigned long long>(mix_reg_reads_), static_cast<unsigned long long>(mix_reg_writes_),
@@ -343,8 +347,8 @@ void Bench::test_all_at_once() {
     fail("all_at_once: " + std::to_string(play_stats.misses) + " playmiss crossings, last in crossing " +
          std::to_string(last_miss));
   if (!committed_) fail("all_at_once: the load with playback and spy did not commit");
-  if (play_between_max_ > kMixLoaderWait)
-    fail("all_at_once: " + std::to_string(play_between_max_) + " playback reads between two loader reads, limit " +
+  if (bound_max_ > kMixLoaderWait)
+    fail("all_at_once: " + std::to_string(bound_max_) + " playback reads while a loader read could go, limit " +
          std::to_string(kMixLoaderWait));
   if (checker_.words() < static_cast<uint64_t>(total)) fail("all_at_once: fewer words than crossings");
 }

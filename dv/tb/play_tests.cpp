@@ -18,6 +18,9 @@ constexpr uint32_t kPlayReadId      = 1;
 constexpr uint64_t kPlayLoaderWait  = 15;  // playback reads ahead of a waiting loader read
 constexpr int      kPlayLoaderReads = 2;   // loader reads outstanding while playback is enabled
 constexpr int      kPlayAllReads    = 16;
+constexpr uint64_t kCutQueueRows    = 32;
+constexpr uint64_t kCutFirstWord    = 3;
+constexpr uint32_t kLoaderReadId    = 0;
 constexpr uint32_t kPlaySplitStride = 0x537u;  // 0x530 taken, 9 of 300 lines cross 4 KB at F64
 constexpr uint64_t kPlaySet         = 1;    // cycle 0 to the cycle that sets PLAY_START, PLAY_DONE and PLAY_ERR
 constexpr uint64_t kPlayRaise       = 2;    // cycle 0 to ERR_PLAY and PLAY_FRAME
@@ -159,6 +162,7 @@ void Bench::play_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory,
   if (play_->busy() != play_busy_start_) play_busy_change_ = cycle_;
 
   // loader and playback sharing the read channel
+  bound_cycle(manager, memory);
   int play_reads = play_->outstanding();
   if (play_reads > 0 && mem_.outstanding() > play_reads) ++play_shared_cycles_;
   if (load_running_ && manager.arvalid && memory.arready && manager.arid == kPlayReadId) ++play_reads_in_load_;
@@ -195,6 +199,98 @@ void Bench::play_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory,
   for (PlayFlag* flag : flags) flag->commit(cycle_);
 }
 
+// =============================================================================
+// Playback reads ahead of a loader read
+// =============================================================================
+// A loader read may go in a cycle when fewer than 2 loader reads hold their
+// places at the port and, for a read with cut rows, the cut queue surely has
+// room for all of them. The queue is taken at its slowest: a row that reaches
+// the pins in cycle c can be written from c + 2, rows leave in order at
+// 10 - BEATS per crossing while the timebase is locked, and the room shows at
+// the pins two cycles after the write. The playback reads in the cycles in
+// which the next loader read may go are counted when that read is issued.
+uint64_t Bench::bound_word(uint32_t addr) const {
+  uint32_t offset = addr - pending_.base;
+  return (offset / pending_.stride * pending_.line + offset % pending_.stride) / 16;
+}
+
+// 0 when the loader read may go, 1 held by its places, 2 by the cut queue
+int Bench::bound_hold(uint64_t cycle, uint64_t cut_rows) const {
+  int held = 0;
+  for (const BoundRead& read : bound_reads_)
+    if (read.last == UINT64_MAX || read.last + 2 > cycle) ++held;
+  if (held >= kPlayLoaderReads) return 1;
+  if (!cut_rows) return 0;
+  uint64_t written = 0;
+  if (cycle >= 2)
+    written = static_cast<uint64_t>(std::upper_bound(bound_written_.begin(), bound_written_.end(), cycle - 2) -
+                                    bound_written_.begin());
+  return bound_cut_issued_ - written + cut_rows <= kCutQueueRows ? 0 : 2;
+}
+
+void Bench::bound_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory) {
+  if (!load_running_) {
+    bound_play_.clear();
+    return;
+  }
+  if (load_cycle_ != bound_load_) {
+    bound_load_ = load_cycle_;
+    bound_reads_.clear();
+    bound_written_.clear();
+    bound_cut_issued_ = 0;
+    bound_play_.clear();
+  }
+  if (!pending_.stride) return;
+  const uint64_t cut_end = kCutFirstWord + 127u * static_cast<uint64_t>(ETN_FEATURES / 8);
+  const size_t slots = static_cast<size_t>(kPhases - ETN_FEATURES / 8);
+
+  // cut rows into the queue, and loader reads that end
+  if (memory.rvalid && manager.rready && memory.rid == kLoaderReadId) {
+    uint64_t word = mem_.loader_beat_in(cycle_) ? bound_word(mem_.loader_beat_addr()) : 0;
+    if (word >= kCutFirstWord && word < cut_end) {
+      size_t row = bound_written_.size();
+      uint64_t ahead = row >= slots ? bound_written_[row - slots] : 0;
+      uint64_t written = UINT64_MAX;
+      bool known = model_.locked() && ahead != UINT64_MAX && (!row || bound_written_.back() != UINT64_MAX);
+      if (known) written = std::max<uint64_t>(cycle_ + 1, ahead) + kPhases;
+      bound_written_.push_back(written);
+    }
+    if (memory.rlast)
+      for (BoundRead& read : bound_reads_)
+        if (read.last == UINT64_MAX) {
+          read.last = cycle_;
+          break;
+        }
+  }
+
+  // address handshakes
+  if (!manager.arvalid || !memory.arready) return;
+  if (manager.arid == kPlayReadId) {
+    if (cycle_ > load_start_) bound_play_.push_back(cycle_);
+    return;
+  }
+  if (manager.arid != kLoaderReadId) return;
+  uint64_t cut_rows = 0;
+  for (uint32_t beat = 0; beat <= manager.arlen; ++beat) {
+    uint64_t word = bound_word(manager.araddr + 16u * beat);
+    if (word >= kCutFirstWord && word < cut_end) ++cut_rows;
+  }
+  uint64_t waited = 0;
+  for (uint64_t cycle : bound_play_) {
+    int hold = bound_hold(cycle, cut_rows);
+    if (hold == 0) ++waited;
+    if (hold == 1) ++bound_place_held_;
+    if (hold == 2) ++bound_room_held_;
+  }
+  if (waited) ++bound_waits_;
+  bound_max_ = std::max(bound_max_, waited);
+  bound_play_.clear();
+  while (!bound_reads_.empty() && bound_reads_.front().last != UINT64_MAX && bound_reads_.front().last + 2 <= cycle_)
+    bound_reads_.pop_front();
+  bound_reads_.push_back({cycle_, UINT64_MAX});
+  bound_cut_issued_ += cut_rows;
+}
+
 void Bench::play_reset_mirror() {
   if (!play_)
     play_.reset(new etn::PlayModel(
@@ -211,6 +307,10 @@ void Bench::play_reset_mirror() {
   play_missed_ = false;
   play_miss_cycle_ = 0;
   play_count_unsure_ = false;
+  bound_load_ = UINT64_MAX;
+  bound_reads_.clear();
+  bound_written_.clear();
+  bound_play_.clear();
 }
 
 int Bench::play_irq_bit(size_t bit, uint64_t cycle) const {
@@ -653,10 +753,15 @@ void Bench::test_play_load() {
               "during the load and %d loader reads outstanding at a loader AR beside playback\n",
               options_.test.c_str(), static_cast<unsigned long long>(play_between_max_), play_held_max_,
               play_loader_max_);
+  std::printf("note: %s: at most %llu playback reads while a loader read could go, over %llu loader reads; "
+              "%llu playback reads while 2 loader reads held their places and %llu while the cut queue lacked room\n",
+              options_.test.c_str(), static_cast<unsigned long long>(bound_max_),
+              static_cast<unsigned long long>(bound_waits_), static_cast<unsigned long long>(bound_place_held_),
+              static_cast<unsigned long long>(bound_room_held_));
 
   play_require(committed_, "the load during playback did not commit");
-  play_require(play_between_max_ <= kPlayLoaderWait,
-               std::to_string(play_between_max_) + " playback reads between two loader reads, limit " +
+  play_require(bound_max_ <= kPlayLoaderWait,
+               std::to_string(bound_max_) + " playback reads while a loader read could go, limit " +
                    std::to_string(kPlayLoaderWait));
   play_require(play_reads_in_load_ > 0, "no playback read was issued during the load");
   play_require(play_shared_cycles_ > 0, "loader and playback never had reads outstanding together");
