@@ -54,6 +54,7 @@ module etn_model_loader
   logic                         load_bank;
   logic                         abort_take;
   logic                         done_ok;
+  logic                         opening;
 
   // beat checks
   logic                         beat;
@@ -80,6 +81,14 @@ module etn_model_loader
   logic         [          4:0] total_cap;
   logic         [          4:0] burst_beats;
   logic                         line_end;
+  logic                         fresh;
+  logic         [AddrBeatW-1:0] walk_addr;
+  logic         [AddrBeatW-1:0] walk_next;
+  logic         [AddrBeatW-1:0] walk_line;
+  logic         [AddrBeatW-1:0] walk_total;
+  logic         [AddrBeatW-1:0] walk_line_beats;
+  logic         [AddrBeatW-1:0] walk_stride;
+  logic         [ CutWalkW-1:0] walk_cut;
   logic                         issue;
   logic         [   OutstW-1:0] issued;
   logic         [AddrBeatW-1:0] ar_addr;
@@ -129,6 +138,12 @@ module etn_model_loader
   assign params_ok = (csr.model_base[3:0] == 4'd0) && (csr.model_len[3:0] == 4'd0) &&
       (csr.model_line[3:0] == 4'd0) && (csr.model_stride[3:0] == 4'd0) &&
       (csr.model_len != '0) && (csr.model_line != '0) && (csr.model_stride >= csr.model_line);
+
+  // The first read is issued in the cycle before the load enters LS_READ, in
+  // its start cycle or in the last cycle of its wait, so that it reaches the
+  // pins in the cycle after the start
+  assign opening = (start && !refused && params_ok && !target_busy) ||
+      ((state == LS_WAIT) && !model_bank.reading[load_bank]);
 
   // ---------------------------------------------------------------------------
   // Beat checks
@@ -248,9 +263,21 @@ module etn_model_loader
   // ---------------------------------------------------------------------------
   // Burst size
   // ---------------------------------------------------------------------------
-  assign page_cap = (next_addr[7:4] == 4'hF) ? 5'd16 - 5'(next_addr[3:0]) : 5'd16;
-  assign line_cap = (line_left[AddrBeatW-1:4] != '0) ? 5'd16 : 5'(line_left[3:0]);
-  assign total_cap = (total_left[AddrBeatW-1:4] != '0) ? 5'd16 : 5'(total_left[3:0]);
+  // Walk values, from the load registers while idle, because a read can be
+  // issued in the start cycle before the walk registers are loaded
+  assign fresh = (state == LS_IDLE);
+  assign walk_addr = fresh ? csr.model_base[AXI_ADDR_W-1:4] : next_addr;
+  assign walk_next = fresh ? csr.model_base[AXI_ADDR_W-1:4] + csr.model_stride[AXI_ADDR_W-1:4] :
+      line_next;
+  assign walk_line = fresh ? csr.model_line[AXI_ADDR_W-1:4] : line_left;
+  assign walk_total = fresh ? csr.model_len[AXI_ADDR_W-1:4] : total_left;
+  assign walk_line_beats = fresh ? csr.model_line[AXI_ADDR_W-1:4] : line_beats;
+  assign walk_stride = fresh ? csr.model_stride[AXI_ADDR_W-1:4] : stride_beats;
+  assign walk_cut = fresh ? CutWalkW'(CutEnd) : cut_walk;
+
+  assign page_cap = (walk_addr[7:4] == 4'hF) ? 5'd16 - 5'(walk_addr[3:0]) : 5'd16;
+  assign line_cap = (walk_line[AddrBeatW-1:4] != '0) ? 5'd16 : 5'(walk_line[3:0]);
+  assign total_cap = (walk_total[AddrBeatW-1:4] != '0) ? 5'd16 : 5'(walk_total[3:0]);
 
   always_comb begin
     burst_beats = page_cap;
@@ -259,11 +286,11 @@ module etn_model_loader
   end
 
   // A burst can only end the line when the rest of the line fits in it
-  assign line_end = (line_left[AddrBeatW-1:4] == '0 || line_left == AddrBeatW'(16)) &&
+  assign line_end = (walk_line[AddrBeatW-1:4] == '0 || walk_line == AddrBeatW'(16)) &&
       (burst_beats == line_cap);
 
   // No new read goes out in the cycle an error is found
-  assign issue = live && (total_left != '0) && (issued != OutstW'(AXI_MAX_OUTST)) &&
+  assign issue = (live || opening) && (walk_total != '0) && (issued != OutstW'(AXI_MAX_OUTST)) &&
       (!ar_valid || axi.arready) && room_ok && !beat_fail && !csr.abort_req;
 
   // A request that the port has not yet put on the pins is withdrawn once the
@@ -275,8 +302,9 @@ module etn_model_loader
   // ---------------------------------------------------------------------------
   // Address generator
   // ---------------------------------------------------------------------------
-  // These registers are loaded at start, before the first read, so they carry
-  // no reset. Their clock runs only at start and on a read issue.
+  // These registers are loaded at start, so they carry no reset. Their clock
+  // runs only at start and on a read issue, and a start that issues its first
+  // read loads them past that read.
   etn_clock_gate u_walk_gate (
       .clk (clk),
       .en  (start || issue),
@@ -284,24 +312,25 @@ module etn_model_loader
   );
 
   always_ff @(posedge walk_clk) begin
-    if (start) begin
-      next_addr    <= csr.model_base[AXI_ADDR_W-1:4];
-      line_next    <= csr.model_base[AXI_ADDR_W-1:4] + csr.model_stride[AXI_ADDR_W-1:4];
-      line_left    <= csr.model_line[AXI_ADDR_W-1:4];
-      total_left   <= csr.model_len[AXI_ADDR_W-1:4];
-      line_beats   <= csr.model_line[AXI_ADDR_W-1:4];
-      stride_beats <= csr.model_stride[AXI_ADDR_W-1:4];
-      cut_walk     <= CutWalkW'(CutEnd);
+    line_beats   <= walk_line_beats;
+    stride_beats <= walk_stride;
+    if (!issue) begin
+      next_addr  <= walk_addr;
+      line_next  <= walk_next;
+      line_left  <= walk_line;
+      total_left <= walk_total;
+      cut_walk   <= walk_cut;
     end else begin
-      total_left <= total_left - AddrBeatW'(burst_beats);
-      cut_walk   <= (CutWalkW'(burst_beats) >= cut_walk) ? '0 : cut_walk - CutWalkW'(burst_beats);
+      total_left <= walk_total - AddrBeatW'(burst_beats);
+      cut_walk   <= (CutWalkW'(burst_beats) >= walk_cut) ? '0 : walk_cut - CutWalkW'(burst_beats);
       if (line_end) begin
-        line_left <= line_beats;
-        next_addr <= line_next;
-        line_next <= line_next + stride_beats;
+        line_left <= walk_line_beats;
+        next_addr <= walk_next;
+        line_next <= walk_next + walk_stride;
       end else begin
-        line_left <= line_left - AddrBeatW'(burst_beats);
-        next_addr <= next_addr + AddrBeatW'(burst_beats);
+        line_left <= walk_line - AddrBeatW'(burst_beats);
+        next_addr <= walk_addr + AddrBeatW'(burst_beats);
+        line_next <= walk_next;
       end
     end
   end
@@ -316,7 +345,7 @@ module etn_model_loader
   );
 
   always_ff @(posedge request_clk) begin
-    ar_addr     <= next_addr;
+    ar_addr     <= walk_addr;
     ar_len      <= 4'(burst_beats - 5'd1);
     ar_reserved <= cut_reserve;
   end
@@ -343,7 +372,7 @@ module etn_model_loader
   // gives its place back on arrival, and a cut row holds it until binning
   // frees it. The count runs across loads, because rows of an ended load may
   // still wait in the queue.
-  assign cut_reserve   = (cut_walk != '0);
+  assign cut_reserve   = (walk_cut != '0);
   assign room_ok       = !cut_reserve || (RoomW'(burst_beats) <= cut_room);
   assign beat_reserved = beat && (cut_pending != '0);
   assign cut_row       = beat_write && (section == SEC_CUT);

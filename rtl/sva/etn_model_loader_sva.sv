@@ -374,6 +374,17 @@ module etn_model_loader_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       load_wait && !reading[load_bank] && !abort_req |=> reads_on);
 
+  // The first read is asked for in the cycle after the start cycle, in which
+  // the load no longer waits, when the cut queue has room for a whole burst
+  logic opens;
+
+  assign opens = (accepted && params_ok && !target_read) ||
+      (load_wait && !reading[load_bank] && !abort_req);
+
+  a_first_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opens && int'(cut_room) >= AXI_MAX_BEATS |=> new_request);
+
   a_wait_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(load_wait) |-> accepted_q);
 
