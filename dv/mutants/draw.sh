@@ -8,7 +8,9 @@
 # dv/mutants/mutants.tsv and never rewrites a row that is already there. A
 # later draw needs a new SEED, and lines already in the table are not drawn
 # again. FILE limits the draw to those units, for units added after the
-# first draw.
+# first draw. DRAW_SINCE=REF limits it further to the lines added or changed
+# since the merge base of REF and HEAD, for a feature added after the first
+# draw.
 
 set -euo pipefail
 
@@ -315,6 +317,24 @@ open(path, "w").write("\n".join(lines))' "$work/tree/$path" "$number" "$text"
 # Draw
 # -----------------------------------------------------------------------------
 python3 -c "$scanner" lines "${units[@]}" > "$work/lines.tsv"
+
+# Lines of the feature only
+if [[ -n ${DRAW_SINCE:-} ]]; then
+  base=$(git merge-base "$DRAW_SINCE" HEAD)
+  for path in "${units[@]}"; do
+    git diff -U0 "$base" -- "$path" | awk -v path="$path" '
+      /^@@/ {
+        split($3, span, ",")
+        first = substr(span[1], 2)
+        count = (2 in span) ? span[2] : 1
+        for (number = first; number < first + count; number++) print path "\t" number
+      }'
+  done > "$work/changed.tsv"
+  awk -F'\t' 'NR == FNR {changed[$1 FS $2]; next} ($1 FS $2) in changed' \
+    "$work/changed.tsv" "$work/lines.tsv" > "$work/lines_changed.tsv"
+  mv "$work/lines_changed.tsv" "$work/lines.tsv"
+  echo "$(wc -l < "$work/lines.tsv") candidate lines changed since $DRAW_SINCE"
+fi
 
 rows=()
 next=$last
