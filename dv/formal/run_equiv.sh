@@ -85,7 +85,8 @@ PYTHON
   exit 1
 }
 
-if [[ ! -f dv/formal/etn_equiv_$unit.sv ]] || ! sby --dumptasks dv/formal/equiv.sby | grep -qxF "$unit"; then
+known=$(sby --dumptasks dv/formal/equiv.sby)
+if [[ ! -f dv/formal/etn_equiv_$unit.sv ]] || ! grep -qxF "$unit" <<< "$known"; then
   echo "run_equiv.sh: no harness for etn_$unit in dv/formal"
   echo "FAIL $id not proved"
   exit 1
