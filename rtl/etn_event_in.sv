@@ -196,7 +196,10 @@ module etn_event_in
   logic                      swap_accept;
   logic                      swap_refuse;
   logic                      active_next;
+  // Only the sign of the lead is used
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        [ORBIT_W-1:0] orbit_lead;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                      due_next;
 
   assign shadow_valid   = model_bank.valid[!active_q];
@@ -274,11 +277,12 @@ module etn_event_in
 
   always_ff @(posedge swap_orbit_clk) swap_orbit_q <= model_bank.swap_orbit;
 
-  // Serial number compare for the next boundary, where the orbit count is
-  // orbit_q + 1. (orbit_q + 1 - SWAP_ORBIT) mod 2^32 < 2^31 holds exactly
-  // when orbit_q - SWAP_ORBIT is -1 or from 0 to 2^31 - 2.
-  assign orbit_lead = orbit_q - swap_orbit_q;
-  assign due_next   = orbit_lead[ORBIT_W-1] ? &orbit_lead : !(&orbit_lead[ORBIT_W-2:0]);
+  // Serial number compare for the next boundary, whose orbit count is
+  // orbit_q + 1, so the sign of orbit_q + 1 - SWAP_ORBIT decides. It is
+  // written as one sum with the complement, which maps to fewer cells than a
+  // difference plus one.
+  assign orbit_lead = orbit_q + ~swap_orbit_q + ORBIT_W'(2);
+  assign due_next   = !orbit_lead[ORBIT_W-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) due_q <= 1'b0;
