@@ -289,21 +289,27 @@ module etn_event_in
     else due_q <= due_next;
   end
 
-  // Crossings in flight on each bank, from cycle 0 to cycle T_SCORE
+  // Crossings in flight on each bank, from cycle 0 to cycle T_SCORE. Once
+  // locked the active bank changes only in cycle 0 and a crossing starts every
+  // ten cycles, so the active bank is always read. When it changes, the last
+  // crossing on the former bank started ten cycles before, and its age is
+  // counted from there.
+  logic [ReadAgeW-1:0] former_age_q;
+
+  if (ScoreCycle <= CrossingCycles) begin : g_age_check
+    $error("etn_event_in: T_SCORE %0d is within one crossing", ScoreCycle);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) former_age_q <= '0;
+    else if (locked_q && (active_next != active_q)) former_age_q <= ReadAgeW'(CrossingCycles + 1);
+    else if (former_age_q == ReadAgeW'(ScoreCycle)) former_age_q <= '0;
+    else if (former_age_q != '0) former_age_q <= former_age_q + 1'b1;
+  end
+
   for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_reading
-    logic                take;
-    logic [ReadAgeW-1:0] age;
-
-    assign take = crossing_start && (active_next == 1'(b));
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) age <= '0;
-      else if (take) age <= ReadAgeW'(1);
-      else if (age == ReadAgeW'(ScoreCycle)) age <= '0;
-      else if (age != '0) age <= age + 1'b1;
-    end
-
-    assign model_bank.reading[b] = take || (age != '0);
+    assign model_bank.reading[b] = (crossing_start && (active_next == 1'(b))) ||
+        ((active_q == 1'(b)) ? locked_q : (former_age_q != '0));
   end
 
   assign model_bank.active       = active_q;

@@ -281,19 +281,33 @@ module etn_formal_bank
   end
 
   for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_expected
-    logic [SinceW-1:0] age;
-
     assign reading_expected[b] = (cycle1 && active == 1'(b)) ||
         (since_take[b] != SinceFar && int'(since_take[b]) - 1 <= TScore);
-    assign age = SinceW'(u_event_in.g_reading[b].age);
+  end
 
-    always_comb begin
-      if (!clk && settled && rst_n && reset_gone) begin
-        h_age :
-        assert (since_take[b] >= SinceW'(2) && since_take[b] <= SinceFar
-            && ((cycle1 && active == 1'(b)) ? age == SinceW'(1) : age == ((since_take[b] != SinceFar
-            && int'(since_take[b]) <= TScore) ? since_take[b] : '0)));
-      end
+  // The event input counts the age of the former bank only, and the active
+  // bank was taken by the crossing in flight
+  logic [SinceW-1:0] former_since;
+  logic [SinceW-1:0] former_age;
+  logic [SinceW-1:0] active_since;
+
+  assign former_since = since_take[!active];
+  assign former_age   = SinceW'(u_event_in.former_age_q);
+  assign active_since = since_take[active];
+
+  always_comb begin
+    if (!clk && settled && rst_n && reset_gone) begin
+      h_since :
+      assert (since_take[0] >= SinceW'(2) && since_take[0] <= SinceFar
+          && since_take[1] >= SinceW'(2) && since_take[1] <= SinceFar
+          && (locked ? cycle1 == (phase == PHASE_W'(1)) : (!cycle1
+          && since_take[0] == SinceFar && since_take[1] == SinceFar)));
+      h_former_age :
+      assert (former_age == ((former_since != SinceFar && int'(former_since) <= TScore) ?
+          former_since : '0));
+      h_active_since :
+      assert (!locked || phase == PHASE_W'(1) ||
+          active_since == ((phase == '0) ? SinceW'(XING_CYCLES) : SinceW'(phase)));
     end
   end
 
@@ -332,21 +346,18 @@ module etn_formal_bank
   // ===========================================================================
   // Induction helpers
   // ===========================================================================
-  // The loader state against the bank state, the age of the active bank's
-  // readers against the phase, and the crossing labels against the banks
-  // recorded above. They are proved with the properties.
-  load_state_e               state;
-  logic                      load_bank;
-  logic                      activation_bank;
-  logic        [PHASE_W-1:0] active_age;
-  logic                      labels_live;
-  logic        [  TAG_W-1:0] label_tag;
-  xing_meta_t                labels;
+  // The loader state against the bank state and the crossing labels against
+  // the banks recorded above. They are proved with the properties.
+  load_state_e             state;
+  logic                    load_bank;
+  logic                    activation_bank;
+  logic                    labels_live;
+  logic        [TAG_W-1:0] label_tag;
+  xing_meta_t              labels;
 
   assign state = u_loader.state;
   assign load_bank = load.bank;
   assign activation_bank = u_event_in.activation_bank_q;
-  assign active_age = PHASE_W'(active ? u_event_in.g_reading[1].age : u_event_in.g_reading[0].age);
   assign labels_live = locked && (timebase.age != '0);
   assign label_tag = u_event_in.label_tag_q;
   assign labels = u_event_in.label_q;
@@ -372,7 +383,6 @@ module etn_formal_bank
       assert (phase < PHASE_W'(XING_CYCLES) && (locked || (phase == '0 && timebase.xseq == '0
           && timebase.age == '0)) && (!locked || timebase.age != '0 || (phase != '0
           && timebase.xseq == '0)));
-      h_active_age : assert (!locked || phase == '0 || active_age == phase);
       h_crossing : assert (!locked || phase == '0 || u_event_in.xing_model_bank_q == active);
       h_recorded :
       assert (!locked || phase == '0 || phase == PHASE_W'(1) || (
