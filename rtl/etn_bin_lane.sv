@@ -6,28 +6,24 @@ module etn_bin_lane
   import etn_pkg::*;
 #(
     parameter  int FEATURES = DEF_FEATURES,
-    localparam int RowW     = $clog2(beats_of(FEATURES)) + CUT_STEPS - 1
+    localparam int BeatW    = $clog2(beats_of(FEATURES))
 ) (
     input logic clk,
 
-    // queued cut row written into step j this cycle
+    // queued cut row written into step j this cycle, with the low row bits
     input logic [CUT_STEPS-1:0] cut_write,
-    input logic [     RowW-1:0] cut_row,
-    input logic                 cut_bank,
+    input logic [CUT_STEPS-2:0] cut_path,
     input logic [    CUT_W-1:0] cut_value,
 
-    // step j read issued this cycle for beat step_beat[j] of step_model_bank[j]
-    input logic [CUT_STEPS-1:0]             step_read,
-    input logic [CUT_STEPS-1:0][BEAT_W-1:0] step_beat,
-    input logic [CUT_STEPS-1:0]             step_model_bank,
+    // step j read issued this cycle, and the model bank and beat bits of the
+    // step j address, which the write or the read of step j sets
+    input logic [CUT_STEPS-1:0]          step_read,
+    input logic [CUT_STEPS-1:0][BeatW:0] step_addr,
 
     // feature at step 0, bin at step 6
     input  logic [FEAT_W-1:0] feature,
     output logic [ BIN_W-1:0] bin
 );
-
-  localparam int BEATS = beats_of(FEATURES);
-  localparam int BeatW = $clog2(BEATS);
 
   // Step j compares in the cycle after its read, and the decision goes
   // straight into the address of step j+1.
@@ -37,16 +33,15 @@ module etn_bin_lane
 
     logic [FEAT_W-1:0] value;
     logic [       j:0] trail;
-    logic [ AddrW-1:0] read_addr;
     logic [   AddrW:0] addr;
     logic [ CUT_W-1:0] cut;
     logic              decision;
     logic              write;
 
     if (j == 0) begin : g_head
-      assign value     = feature;
-      assign trail     = decision;
-      assign read_addr = step_beat[j][BeatW-1:0];
+      assign value = feature;
+      assign trail = decision;
+      assign addr  = step_addr[j];
     end else begin : g_tail
       logic [FEAT_W-1:0] value_q;
       logic [   j-1:0] prefix_q;
@@ -56,16 +51,13 @@ module etn_bin_lane
         prefix_q <= g_step[j-1].trail;
       end
 
-      assign value     = value_q;
-      assign trail     = {prefix_q, decision};
-      assign read_addr = {step_beat[j][BeatW-1:0], g_step[j-1].trail};
+      assign value = value_q;
+      assign trail = {prefix_q, decision};
+      assign addr  = {step_addr[j], write ? cut_path[j-1:0] : g_step[j-1].trail};
     end
 
     assign decision = $signed(cut) < $signed(value);
-
-    // Model bank as the top address bit
     assign write    = cut_write[j];
-    assign addr     = write ? {cut_bank, cut_row[AddrW-1:0]} : {step_model_bank[j], read_addr};
 
     etn_ram_sp #(
         .WORDS(Words),

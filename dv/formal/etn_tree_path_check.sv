@@ -78,21 +78,26 @@ module etn_tree_path_check
   logic [CUT_STEPS-1:0]             lane_read;
   logic [CUT_STEPS-1:0][BEAT_W-1:0] lane_beat;
   logic [CUT_STEPS-1:0]             lane_model_bank;
+  logic [CUT_STEPS-1:0][   BeatW:0] lane_addr;
   logic [    BIN_W-1:0]             bin;
+
+  // Model bank and beat bits of each step address, as etn_binning selects
+  // them for a read
+  for (genvar j = 0; j < CUT_STEPS; j++) begin : g_addr
+    assign lane_addr[j] = {lane_model_bank[j], lane_beat[j][BeatW-1:0]};
+  end
 
   etn_bin_lane #(
       .FEATURES(FEATURES)
   ) u_lane (
-      .clk            (clk),
-      .cut_write      ('0),
-      .cut_row        ('0),
-      .cut_bank       (1'b0),
-      .cut_value      ('0),
-      .step_read      (lane_read),
-      .step_beat      (lane_beat),
-      .step_model_bank(lane_model_bank),
-      .feature        (feature),
-      .bin            (bin)
+      .clk      (clk),
+      .cut_write('0),
+      .cut_path ('0),
+      .cut_value('0),
+      .step_read(lane_read),
+      .step_addr(lane_addr),
+      .feature  (feature),
+      .bin      (bin)
   );
 
   // ---------------------------------------------------------------------------
