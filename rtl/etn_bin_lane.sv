@@ -15,9 +15,9 @@ module etn_bin_lane
     input logic [CUT_STEPS-2:0] cut_path,
     input logic [    CUT_W-1:0] cut_value,
 
-    // step j read issued this cycle, and the model bank and beat bits of the
-    // step j address, which the write or the read of step j sets
-    input logic [CUT_STEPS-1:0]          step_read,
+    // step j RAM enabled by a write or a read this cycle, and the model bank
+    // and beat bits of its address
+    input logic [CUT_STEPS-1:0]          step_enable,
     input logic [CUT_STEPS-1:0][BeatW:0] step_addr,
 
     // feature at step 0, bin at step 6
@@ -64,7 +64,7 @@ module etn_bin_lane
         .WIDTH(CUT_W)
     ) u_cuts (
         .clk  (clk),
-        .ce   (write || step_read[j]),
+        .ce   (step_enable[j]),
         .we   (write),
         .addr (addr),
         .wdata(cut_value),

@@ -113,11 +113,15 @@ module etn_binning
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  logic [CUT_STEPS-1:0][BeatW:0] step_addr;
-  logic [LANES*BIN_W-1:0] values;
+  logic [  CUT_STEPS-1:0]          step_enable;
+  logic [  CUT_STEPS-1:0][BeatW:0] step_addr;
+  logic [LANES*BIN_W-1:0]          values;
 
-  // The model bank and beat bits of each step address are the same in every
-  // lane, so they are selected here once. The model bank is the top bit.
+  // The RAM enables and the model bank and beat bits of each step address are
+  // the same in every lane, so they are made here once. The model bank is the
+  // top address bit.
+  assign step_enable = cut_write | step_read;
+
   for (genvar j = 0; j < CUT_STEPS; j++) begin : g_addr
     assign step_addr[j] = cut_write[j] ? {head_bank, head_row[BeatW+j-1:j]} :
         {step_model_bank[j], step_beat[j][BeatW-1:0]};
@@ -127,14 +131,14 @@ module etn_binning
     etn_bin_lane #(
         .FEATURES(FEATURES)
     ) u_lane (
-        .clk      (clk),
-        .cut_write(cut_write),
-        .cut_path (head_row[CUT_STEPS-2:0]),
-        .cut_value(head_data[i*CUT_W+:CUT_W]),
-        .step_read(step_read),
-        .step_addr(step_addr),
-        .feature  (feat.data[i*FEAT_W+:FEAT_W]),
-        .bin      (values[i*BIN_W+:BIN_W])
+        .clk        (clk),
+        .cut_write  (cut_write),
+        .cut_path   (head_row[CUT_STEPS-2:0]),
+        .cut_value  (head_data[i*CUT_W+:CUT_W]),
+        .step_enable(step_enable),
+        .step_addr  (step_addr),
+        .feature    (feat.data[i*FEAT_W+:FEAT_W]),
+        .bin        (values[i*BIN_W+:BIN_W])
     );
   end
 

@@ -38,7 +38,7 @@ endmodule : etn_bin_lane_cover
 
 bind etn_bin_lane etn_bin_lane_cover u_etn_bin_lane_cover (
     .clk        (clk),
-    .step_read  (step_read),
+    .step_read  (etn_binning.step_read),
     .first_value(g_step[0].value),
     .first_cut  (g_step[0].cut),
     .last_value (g_step[CUT_STEPS-1].value),

@@ -90,14 +90,14 @@ module etn_tree_path_check
   etn_bin_lane #(
       .FEATURES(FEATURES)
   ) u_lane (
-      .clk      (clk),
-      .cut_write('0),
-      .cut_path ('0),
-      .cut_value('0),
-      .step_read(lane_read),
-      .step_addr(lane_addr),
-      .feature  (feature),
-      .bin      (bin)
+      .clk        (clk),
+      .cut_write  ('0),
+      .cut_path   ('0),
+      .cut_value  ('0),
+      .step_enable(lane_read),
+      .step_addr  (lane_addr),
+      .feature    (feature),
+      .bin        (bin)
   );
 
   // ---------------------------------------------------------------------------

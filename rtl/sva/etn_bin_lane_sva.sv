@@ -74,11 +74,12 @@ module etn_bin_lane_sva
 
 endmodule : etn_bin_lane_sva
 
-// The lane has no reset of its own, so the checker takes the binning reset
+// The lane has no reset of its own and sees only the RAM enables, so the
+// checker takes the binning reset and reads
 bind etn_bin_lane etn_bin_lane_sva u_etn_bin_lane_sva (
     .clk(clk),
     .rst_n(etn_binning.rst_n),
-    .step_read(step_read),
+    .step_read(etn_binning.step_read),
     .cut_write(cut_write),
     .feature(feature),
     .bin(bin),
