@@ -196,7 +196,10 @@ module etn_event_in
   logic                      swap_accept;
   logic                      swap_refuse;
   logic                      active_next;
+  // Only the sign of the lead is used
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        [ORBIT_W-1:0] orbit_lead;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                      due_next;
 
   assign shadow_valid   = model_bank.valid[!active_q];
@@ -274,32 +277,39 @@ module etn_event_in
 
   always_ff @(posedge swap_orbit_clk) swap_orbit_q <= model_bank.swap_orbit;
 
-  // Serial number compare for the next boundary, where the orbit count is
-  // orbit_q + 1. (orbit_q + 1 - SWAP_ORBIT) mod 2^32 < 2^31 holds exactly
-  // when orbit_q - SWAP_ORBIT is -1 or from 0 to 2^31 - 2.
-  assign orbit_lead = orbit_q - swap_orbit_q;
-  assign due_next   = orbit_lead[ORBIT_W-1] ? &orbit_lead : !(&orbit_lead[ORBIT_W-2:0]);
+  // Serial number compare for the next boundary, whose orbit count is
+  // orbit_q + 1, so the sign of orbit_q + 1 - SWAP_ORBIT decides. It is
+  // written as one sum with the complement, which maps to fewer cells than a
+  // difference plus one.
+  assign orbit_lead = orbit_q + ~swap_orbit_q + ORBIT_W'(2);
+  assign due_next   = !orbit_lead[ORBIT_W-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) due_q <= 1'b0;
     else due_q <= due_next;
   end
 
-  // Crossings in flight on each bank, from cycle 0 to cycle T_SCORE
+  // Crossings in flight on each bank, from cycle 0 to cycle T_SCORE. Once
+  // locked the active bank changes only in cycle 0 and a crossing starts every
+  // ten cycles, so the active bank is always read. When it changes, the last
+  // crossing on the former bank started ten cycles before, and its age is
+  // counted from there.
+  logic [ReadAgeW-1:0] former_age_q;
+
+  if (ScoreCycle <= CrossingCycles) begin : g_age_check
+    $error("etn_event_in: T_SCORE %0d is within one crossing", ScoreCycle);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) former_age_q <= '0;
+    else if (locked_q && (active_next != active_q)) former_age_q <= ReadAgeW'(CrossingCycles + 1);
+    else if (former_age_q == ReadAgeW'(ScoreCycle)) former_age_q <= '0;
+    else if (former_age_q != '0) former_age_q <= former_age_q + 1'b1;
+  end
+
   for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_reading
-    logic                take;
-    logic [ReadAgeW-1:0] age;
-
-    assign take = crossing_start && (active_next == 1'(b));
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) age <= '0;
-      else if (take) age <= ReadAgeW'(1);
-      else if (age == ReadAgeW'(ScoreCycle)) age <= '0;
-      else if (age != '0) age <= age + 1'b1;
-    end
-
-    assign model_bank.reading[b] = take || (age != '0);
+    assign model_bank.reading[b] = (crossing_start && (active_next == 1'(b))) ||
+        ((active_q == 1'(b)) ? locked_q : (former_age_q != '0));
   end
 
   assign model_bank.active       = active_q;
