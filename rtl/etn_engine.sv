@@ -86,9 +86,10 @@ module etn_engine
   // Read in the compare cycle of the last level, one RAM per bank
   logic                               leaf_read;
   logic                               leaf_read_bank;
-  logic                               leaf_bank;
+  logic [MODEL_BANKS-1:0]             leaf_bank;
   logic [  LeafAddrW-1:0]             leaf_read_addr;
   logic [MODEL_BANKS-1:0][LEAF_W-1:0] leaf_rdata;
+  logic [     LEAF_W-1:0]             leaf_next;
 
   assign leaf_read      = bank.level_valid[DEPTH-1];
   assign leaf_read_bank = bank.level_model_bank[DEPTH-1];
@@ -118,9 +119,17 @@ module etn_engine
     );
   end
 
+  // One-hot bank select, one AND-OR cell a bit
+  always_comb begin
+    leaf_next = '0;
+    for (int b = 0; b < MODEL_BANKS; b++) begin
+      leaf_next = leaf_next | ({LEAF_W{leaf_bank[b]}} & leaf_rdata[b]);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    leaf_bank <= leaf_read_bank;
-    leaf      <= leaf_bank ? leaf_rdata[1] : leaf_rdata[0];
+    leaf_bank <= MODEL_BANKS'(1) << leaf_read_bank;
+    leaf      <= leaf_next;
   end
 
 endmodule : etn_engine

@@ -73,7 +73,7 @@ module etn_tree_level
     );
   end else begin : g_banks
     logic [MODEL_BANKS-1:0][NODE_W-1:0] bank_node;
-    logic                               compare_bank;
+    logic [MODEL_BANKS-1:0]             compare_bank;
 
     for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
       localparam logic Bank = 1'(b);
@@ -102,13 +102,19 @@ module etn_tree_level
       );
     end
 
-    // The select takes its bank from a local flop rather than from the level
-    // stage, so that it settles before the RAM data on the level path.
+    // The one-hot select comes from local flops rather than from the level
+    // stage, so that it settles before the RAM data, and each bit is one
+    // AND-OR cell rather than a mux.
     always_ff @(posedge clk) begin
-      compare_bank <= read_bank;
+      compare_bank <= MODEL_BANKS'(1) << read_bank;
     end
 
-    assign node = compare_bank ? bank_node[1] : bank_node[0];
+    always_comb begin
+      node = '0;
+      for (int b = 0; b < MODEL_BANKS; b++) begin
+        node = node | ({NODE_W{compare_bank[b]}} & bank_node[b]);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
