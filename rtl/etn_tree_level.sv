@@ -78,28 +78,46 @@ module etn_tree_level
     for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
       localparam logic Bank = 1'(b);
 
-      logic             bank_we;
-      logic             bank_read;
-      logic [AddrW-1:0] ram_addr;
+      logic bank_we;
+      logic bank_read;
 
       assign bank_we   = load_we && (load_bank == Bank);
       assign bank_read = read && (read_bank == Bank);
 
-      // A table write takes the port, and a read of this bank in the same
-      // cycle is lost
-      assign ram_addr  = bank_we ? load_row : read_addr;
+      // A bank that fits one register-file macro has its own write port and
+      // needs no address select
+      if ((SLOTS << LEVEL) <= REGFILE_WORDS) begin : g_regfile
+        etn_ram_1r1w #(
+            .WORDS(SLOTS << LEVEL),
+            .WIDTH(NODE_W)
+        ) u_nodes (
+            .clk  (clk),
+            .we   (bank_we),
+            .waddr(load_row),
+            .wdata(load_data),
+            .re   (bank_read),
+            .raddr(read_addr),
+            .rdata(bank_node[b])
+        );
+      end else begin : g_ram
+        logic [AddrW-1:0] ram_addr;
 
-      etn_ram_sp #(
-          .WORDS(SLOTS << LEVEL),
-          .WIDTH(NODE_W)
-      ) u_nodes (
-          .clk  (clk),
-          .ce   (bank_read || bank_we),
-          .we   (bank_we),
-          .addr (ram_addr),
-          .wdata(load_data),
-          .rdata(bank_node[b])
-      );
+        // A table write takes the port, and a read of this bank in the same
+        // cycle is lost
+        assign ram_addr = bank_we ? load_row : read_addr;
+
+        etn_ram_sp #(
+            .WORDS(SLOTS << LEVEL),
+            .WIDTH(NODE_W)
+        ) u_nodes (
+            .clk  (clk),
+            .ce   (bank_read || bank_we),
+            .we   (bank_we),
+            .addr (ram_addr),
+            .wdata(load_data),
+            .rdata(bank_node[b])
+        );
+      end
     end
 
     // The one-hot select comes from local flops rather than from the level
