@@ -146,7 +146,13 @@ module etn_tree_level
       .bin(bin)
   );
 
-  // Ties go left
-  assign branch = (bin > node[BIN_W-1:0]);
+  // Ties go left. The compare is a chain from the least significant bit,
+  // which takes fewer cells than the flow's prefix comparator.
+  always_comb begin
+    branch = 1'b0;
+    for (int i = 0; i < BIN_W; i++) begin
+      branch = (bin[i] && !node[i]) || ((bin[i] == node[i]) && branch);
+    end
+  end
 
 endmodule : etn_tree_level
