@@ -44,11 +44,13 @@ module etn_engine
   for (genvar l = 0; l < DEPTH; l++) begin : g_level
     localparam int PathW = (l > 0) ? l : 1;
 
-    logic              read;
-    logic [SLOT_W-1:0] slot;
-    logic [ PathW-1:0] path;
-    logic              read_bank;
-    logic [       l:0] path_next;
+    logic                   read;
+    logic [     SLOT_W-1:0] slot;
+    logic [      PathW-1:0] path;
+    logic                   read_bank;
+    logic [            l:0] path_next;
+    logic [MODEL_BANKS-1:0] ram_write;
+    logic [MODEL_BANKS-1:0] ram_read;
 
     if (l == 0) begin : g_root
       assign read      = bank.start_valid;
@@ -60,6 +62,19 @@ module etn_engine
       assign slot      = bank.level_slot[l-1];
       assign path      = g_level[l-1].path_next;
       assign read_bank = bank.level_model_bank[l-1];
+    end
+
+    // Strobes of the one-port RAMs of a deeper level are decoded here, so that
+    // in the level each RAM address bit is one AND-OR cell. A table write
+    // takes the port, and a read of its bank in the same cycle is lost.
+    if ((SLOTS << l) > REGFILE_WORDS) begin : g_ram_strobes
+      for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
+        assign ram_write[b] = node_we[l] && (load.bank == 1'(b));
+        assign ram_read[b]  = read && (read_bank == 1'(b)) && !ram_write[b];
+      end
+    end else begin : g_no_ram
+      assign ram_write = '0;
+      assign ram_read  = '0;
     end
 
     etn_tree_level #(
@@ -76,7 +91,9 @@ module etn_engine
         .load_we   (node_we[l]),
         .load_bank (load.bank),
         .load_row  (load.row[SLOT_W+l-1:0]),
-        .load_data (node_data)
+        .load_data (node_data),
+        .ram_write (ram_write),
+        .ram_read  (ram_read)
     );
   end
 

@@ -26,10 +26,20 @@ module etn_tree_level
     output logic [           LEVEL:0] path_next,
 
     // table writes
+    // A level whose banks sit in one-port RAMs takes the bank strobes below
+    // instead of load_we and load_bank, and the other levels the reverse.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic              load_we,
     input logic              load_bank,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [ AddrW-1:0] load_row,
-    input logic [NODE_W-1:0] load_data
+    input logic [NODE_W-1:0] load_data,
+
+    // one-port RAM strobes, one-hot by bank
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [MODEL_BANKS-1:0] ram_write,
+    input logic [MODEL_BANKS-1:0] ram_read
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic [ AddrW-1:0] read_addr;
@@ -78,12 +88,6 @@ module etn_tree_level
     for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
       localparam logic Bank = 1'(b);
 
-      logic bank_we;
-      logic bank_read;
-
-      assign bank_we   = load_we && (load_bank == Bank);
-      assign bank_read = read && (read_bank == Bank);
-
       // A bank that fits one register-file macro has its own write port and
       // needs no address select
       if ((SLOTS << LEVEL) <= REGFILE_WORDS) begin : g_regfile
@@ -92,27 +96,25 @@ module etn_tree_level
             .WIDTH(NODE_W)
         ) u_nodes (
             .clk  (clk),
-            .we   (bank_we),
+            .we   (load_we && (load_bank == Bank)),
             .waddr(load_row),
             .wdata(load_data),
-            .re   (bank_read),
+            .re   (read && (read_bank == Bank)),
             .raddr(read_addr),
             .rdata(bank_node[b])
         );
       end else begin : g_ram
         logic [AddrW-1:0] ram_addr;
 
-        // A table write takes the port, and a read of this bank in the same
-        // cycle is lost
-        assign ram_addr = bank_we ? load_row : read_addr;
+        assign ram_addr = ({AddrW{ram_write[b]}} & load_row) | ({AddrW{ram_read[b]}} & read_addr);
 
         etn_ram_sp #(
             .WORDS(SLOTS << LEVEL),
             .WIDTH(NODE_W)
         ) u_nodes (
             .clk  (clk),
-            .ce   (bank_read || bank_we),
-            .we   (bank_we),
+            .ce   (ram_read[b] || ram_write[b]),
+            .we   (ram_write[b]),
             .addr (ram_addr),
             .wdata(load_data),
             .rdata(bank_node[b])
