@@ -72,6 +72,9 @@ module etn_score_reduce
   // ---------------------------------------------------------------------------
   // Adder tree
   // ---------------------------------------------------------------------------
+  // The whole tree adds in one cycle and its sum, the narrowest point, is
+  // delayed to the last stage of the slot control. Registers between the
+  // adder levels would hold about three times the bits.
   for (genvar k = 0; k <= Stages; k++) begin : g_level
     localparam int Nodes = (ENGINES + (1 << k) - 1) >> k;
     localparam int NodeW = LEAF_W + k;
@@ -96,10 +99,17 @@ module etn_score_reduce
           assign right = '0;
         end
 
-        always_ff @(posedge clk) begin
-          node[j*NodeW+:NodeW] <= {left[InputW-1], left} + {right[InputW-1], right};
-        end
+        assign node[j*NodeW+:NodeW] = {left[InputW-1], left} + {right[InputW-1], right};
       end
+    end
+  end
+
+  logic [SumW-1:0] sum_delay[Stages];
+
+  always_ff @(posedge clk) begin
+    sum_delay[0] <= g_level[Stages].node;
+    for (int k = 1; k < Stages; k++) begin
+      sum_delay[k] <= sum_delay[k-1];
     end
   end
 
@@ -155,7 +165,7 @@ module etn_score_reduce
 
   assign sum_valid = pipe_valid[Stages-1];
   assign sum_class = pipe_class[Stages-1];
-  assign slot_sum  = g_level[Stages].node;
+  assign slot_sum  = sum_delay[Stages-1];
 
   for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_first
     assign sum_first[b] = pipe_first[b][Stages-1];
