@@ -158,53 +158,91 @@ module etn_score_reduce
   // ---------------------------------------------------------------------------
   // Saturating class accumulators
   // ---------------------------------------------------------------------------
-  logic                   sum_valid;
-  logic [MODEL_BANKS-1:0] sum_first;
-  logic [    CLASS_W-1:0] sum_class;
-  logic [       SumW-1:0] slot_sum;
+  // One adder serves the class of the slot. The selects of the last stage are
+  // registered one-hot from the stage before, so each is one AND-OR term:
+  // take (the slot's class takes its clamped sum), restart (another class of
+  // a slot 0 starts from the base of the bank), keep, and the start of the
+  // slot's class from its accumulator or from a base.
+  logic               sum_valid;
+  logic [   SumW-1:0] slot_sum;
+  logic               next_valid;
+  logic               next_first;
+  logic [CLASSES-1:0] next_hit;
+  logic [CLASSES-1:0] take;
+  logic [CLASSES-1:0] keep;
+  logic [CLASSES-1:0] restart     [MODEL_BANKS];
+  logic [CLASSES-1:0] from_acc;
+  logic [CLASSES-1:0] from_base   [MODEL_BANKS];
+  logic [SCORE_W-1:0] acc_set     [    CLASSES];
+  logic [SCORE_W-1:0] class_start;
+  logic [ TotalW-1:0] total;
+  logic [SCORE_W-1:0] clamped;
+  logic               in_range;
 
-  assign sum_valid = pipe_valid[Stages-1];
-  assign sum_class = pipe_class[Stages-1];
-  assign slot_sum  = sum_delay[Stages-1];
+  assign sum_valid  = pipe_valid[Stages-1];
+  assign slot_sum   = sum_delay[Stages-1];
+  assign next_valid = rst_n && pipe_valid[Stages-2];
 
-  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_first
-    assign sum_first[b] = pipe_first[b][Stages-1];
+  always_comb begin
+    next_first = 1'b0;
+    for (int b = 0; b < MODEL_BANKS; b++) begin
+      next_first = next_first || pipe_first[b][Stages-2];
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      next_hit[c] = (pipe_class[Stages-2] == CLASS_W'(c));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    take     <= {CLASSES{next_valid}} & next_hit;
+    keep     <= {CLASSES{!next_valid}} | (~next_hit & {CLASSES{!next_first}});
+    from_acc <= next_hit & {CLASSES{!next_first}};
+    for (int b = 0; b < MODEL_BANKS; b++) begin
+      restart[b]   <= ~next_hit & {CLASSES{next_valid && pipe_first[b][Stages-2]}};
+      from_base[b] <= next_hit & {CLASSES{pipe_first[b][Stages-2]}};
+    end
+  end
+
+  // Start of the slot's class
+  always_comb begin
+    class_start = '0;
+    for (int c = 0; c < CLASSES; c++) begin
+      class_start = class_start | ({SCORE_W{from_acc[c]}} & acc_set[c]);
+      for (int b = 0; b < MODEL_BANKS; b++) begin
+        class_start = class_start | ({SCORE_W{from_base[b][c]}} & base_set[b][c]);
+      end
+    end
+  end
+
+  assign total = {{(TotalW - SCORE_W) {class_start[SCORE_W-1]}}, class_start}
+      + {{(TotalW - SumW) {slot_sum[SumW-1]}}, slot_sum};
+
+  // Bits above the 18-bit range must all equal the sign bit
+  assign in_range = (total[TotalW-1:SCORE_W-1] == '0) || (total[TotalW-1:SCORE_W-1] == '1);
+
+  always_comb begin
+    if (in_range) clamped = total[SCORE_W-1:0];
+    else if (total[TotalW-1]) clamped = ScoreMin;
+    else clamped = ScoreMax;
   end
 
   for (genvar c = 0; c < MAX_CLASSES; c++) begin : g_class
     if (c < CLASSES) begin : g_used
       logic [SCORE_W-1:0] acc;
-      logic [SCORE_W-1:0] start;
-      logic [ TotalW-1:0] total;
-      logic [SCORE_W-1:0] clamped;
-      logic               in_range;
+      logic [SCORE_W-1:0] acc_next;
 
-      // Slot 0 starts from the base of its bank. The one-hot AND-OR takes
-      // fewer cells than a bank select in front of the slot 0 select.
       always_comb begin
-        start = '0;
+        acc_next = ({SCORE_W{take[c]}} & clamped) | ({SCORE_W{keep[c]}} & acc);
         for (int b = 0; b < MODEL_BANKS; b++) begin
-          start = start | ({SCORE_W{sum_first[b]}} & base_set[b][c]);
+          acc_next = acc_next | ({SCORE_W{restart[b][c]}} & base_set[b][c]);
         end
-        start = start | ({SCORE_W{sum_first == '0}} & acc);
-      end
-
-      assign total = {{(TotalW - SCORE_W) {start[SCORE_W-1]}}, start}
-          + {{(TotalW - SumW) {slot_sum[SumW-1]}}, slot_sum};
-
-      // Bits above the 18-bit range must all equal the sign bit
-      assign in_range = (total[TotalW-1:SCORE_W-1] == '0) || (total[TotalW-1:SCORE_W-1] == '1);
-
-      always_comb begin
-        if (in_range) clamped = total[SCORE_W-1:0];
-        else if (total[TotalW-1]) clamped = ScoreMin;
-        else clamped = ScoreMax;
       end
 
       always_ff @(posedge clk) begin
-        if (sum_valid) acc <= (sum_class == CLASS_W'(c)) ? clamped : start;
+        acc <= acc_next;
       end
 
+      assign acc_set[c]                       = acc;
       assign score.scores[SCORE_W*c+:SCORE_W] = acc;
     end else begin : g_unused
       assign score.scores[SCORE_W*c+:SCORE_W] = '0;
