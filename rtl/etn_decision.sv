@@ -87,7 +87,21 @@ module etn_decision
     assign meta_table[i] = entry;
   end
 
-  assign labels = meta_table[score.tag[MetaIdxW-1:0]];
+  // The tag of the deciding crossing is stable from two cycles before score
+  // valid, so the entry select is taken one-hot from a register, one AND-OR
+  // cell a bit.
+  logic [MetaSlots-1:0] label_hot;
+
+  always_ff @(posedge clk) begin
+    label_hot <= MetaSlots'(1) << score.tag[MetaIdxW-1:0];
+  end
+
+  always_comb begin
+    labels = '0;
+    for (int i = 0; i < MetaSlots; i++) begin
+      labels = labels | ({$bits(xing_meta_t) {label_hot[i]}} & meta_table[i]);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Thresholds of the crossing's bank
@@ -96,9 +110,9 @@ module etn_decision
   logic [    SCORE_W-1:0] threshold   [CLASSES];
   logic                   unused_csr;
 
-  // The tag of the deciding crossing and its labels are already stable a
-  // cycle before score.valid, so the one-hot bank select is taken from a
-  // register to keep the table lookup out of the compare path.
+  // The labels of the deciding crossing are already stable a cycle before
+  // score.valid, so the one-hot bank select is taken from a register to keep
+  // the table lookup out of the compare path.
   always_ff @(posedge clk) begin
     decide_bank <= MODEL_BANKS'(1) << labels.model_bank;
   end

@@ -124,9 +124,11 @@ module etn_m01_decision_miter
       assume (word_first.valid == word_second.valid);
       assume (word_first.word == word_second.word);
       assume (u_first.decide_bank == u_second.decide_bank);
+      assume (u_first.label_hot == u_second.label_hot);
       assume (u_first.u_word_gate.en_latched == u_second.u_word_gate.en_latched);
     end
     assert (u_first.decide_bank == u_second.decide_bank);
+    assert (u_first.label_hot == u_second.label_hot);
     assert (u_first.u_word_gate.en_latched == u_second.u_word_gate.en_latched);
   end
 

@@ -32,8 +32,10 @@ module etn_decision_sva
   logic [MAX_CLASSES-1:0] class_bits;
   logic [MAX_CLASSES-1:0] trig_bits;
   logic                   past_valid;
+  logic                   past_valid2;
   logic                   prev_score_valid;
   logic [      TAG_W-1:0] prev_score_tag;
+  logic [      TAG_W-1:0] prev_score_tag2;
 
   assign class_bits = word[WF_CLASS+:MAX_CLASSES];
   assign trig_bits  = word[WF_TRIG+:MAX_CLASSES];
@@ -41,8 +43,10 @@ module etn_decision_sva
 
   always_ff @(posedge clk) begin
     past_valid       <= rst_n;
+    past_valid2      <= past_valid && rst_n;
     prev_score_valid <= score_valid;
     prev_score_tag   <= score_tag;
+    prev_score_tag2  <= prev_score_tag;
   end
 
   // ---------------------------------------------------------------------------
@@ -73,6 +77,11 @@ module etn_decision_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       score_valid |-> shadow_valid[score_tag[META_IDX_W-1:0]]
       && shadow_tag[score_tag[META_IDX_W-1:0]] == score_tag);
+
+  // The label select and the bank select are registered from the tag
+  a_tag_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid2 && score_valid |-> score_tag == prev_score_tag && score_tag == prev_score_tag2);
 
   // ---------------------------------------------------------------------------
   // One word per score
