@@ -145,9 +145,24 @@ module etn_decision
       logic                  enabled;
       logic                  reached;
       logic                  candidate;
+      logic                  at_threshold;
+      logic                  score_bit;
+      logic                  threshold_bit;
 
-      assign class_score   = score.scores[SCORE_W*c+:SCORE_W];
-      assign class_bits[c] = $signed(class_score) >= $signed(threshold[c]);
+      assign class_score = score.scores[SCORE_W*c+:SCORE_W];
+
+      // Signed compare as a chain from the least significant bit, with the
+      // sign bits flipped, and a tie sets the bit
+      always_comb begin
+        at_threshold = 1'b1;
+        for (int i = 0; i < SCORE_W; i++) begin
+          score_bit = class_score[i] ^ (i == SCORE_W - 1);
+          threshold_bit = threshold[c][i] ^ (i == SCORE_W - 1);
+          at_threshold  = (score_bit && !threshold_bit) || ((score_bit == threshold_bit) && at_threshold);
+        end
+      end
+
+      assign class_bits[c] = at_threshold;
 
       assign prescale      = csr.prescale[PRESCALE_W*c+:PRESCALE_W];
       assign enabled       = (prescale != '0);
