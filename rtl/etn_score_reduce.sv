@@ -163,7 +163,6 @@ module etn_score_reduce
   // take (the slot's class takes its clamped sum), restart (another class of
   // a slot 0 starts from the base of the bank), keep, and the start of the
   // slot's class from its accumulator or from a base.
-  logic               sum_valid;
   logic [   SumW-1:0] slot_sum;
   logic               next_valid;
   logic               next_first;
@@ -179,7 +178,6 @@ module etn_score_reduce
   logic [SCORE_W-1:0] clamped;
   logic               in_range;
 
-  assign sum_valid  = pipe_valid[Stages-1];
   assign slot_sum   = sum_delay[Stages-1];
   assign next_valid = rst_n && pipe_valid[Stages-2];
 
@@ -252,6 +250,10 @@ module etn_score_reduce
   // ---------------------------------------------------------------------------
   // Score output
   // ---------------------------------------------------------------------------
+  logic sum_valid;
+
+  assign sum_valid = pipe_valid[Stages-1];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       score.valid <= 1'b0;
