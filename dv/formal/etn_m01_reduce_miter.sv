@@ -135,6 +135,9 @@ module etn_m01_reduce_miter
       assume (u_original.pipe_valid == u_mutant.pipe_valid);
       assume (u_original.pipe_last == u_mutant.pipe_last);
       assume (u_original.crossing_tag == u_mutant.crossing_tag);
+      assume (u_original.take == u_mutant.take);
+      assume (u_original.keep == u_mutant.keep);
+      assume (u_original.from_acc == u_mutant.from_acc);
     end
   end
 
@@ -149,6 +152,8 @@ module etn_m01_reduce_miter
             == u_mutant.g_bank[b].u_base_gate.en_latched);
         assume (u_original.g_bank[b].u_map_gate.en_latched
             == u_mutant.g_bank[b].u_map_gate.en_latched);
+        assume (u_original.restart[b] == u_mutant.restart[b]);
+        assume (u_original.from_base[b] == u_mutant.from_base[b]);
       end
     end
 
@@ -175,7 +180,7 @@ module etn_m01_reduce_miter
     always_comb begin
       if (first) begin
         assume (u_original.pipe_class[k] == u_mutant.pipe_class[k]);
-        assume (u_original.g_level[k+1].node == u_mutant.g_level[k+1].node);
+        assume (u_original.sum_delay[k] == u_mutant.sum_delay[k]);
       end
     end
   end
@@ -191,6 +196,9 @@ module etn_m01_reduce_miter
     assert (u_original.pipe_valid == u_mutant.pipe_valid);
     assert (u_original.pipe_last == u_mutant.pipe_last);
     assert (u_original.crossing_tag == u_mutant.crossing_tag);
+    assert (u_original.take == u_mutant.take);
+    assert (u_original.keep == u_mutant.keep);
+    assert (u_original.from_acc == u_mutant.from_acc);
     if (!first) begin
       assert (u_original.pipe_valid[0] == (last_rst_n && last_valid));
       assert (u_original.pipe_last[0] == (last_slot == LastSlot));
@@ -204,6 +212,8 @@ module etn_m01_reduce_miter
           == u_mutant.g_bank[b].u_base_gate.en_latched);
       assert (u_original.g_bank[b].u_map_gate.en_latched
           == u_mutant.g_bank[b].u_map_gate.en_latched);
+      assert (u_original.restart[b] == u_mutant.restart[b]);
+      assert (u_original.from_base[b] == u_mutant.from_base[b]);
       if (!first) assert (first_original[b][0] == (last_slot == '0 && last_bank == 1'(b)));
     end
 
@@ -230,7 +240,7 @@ module etn_m01_reduce_miter
   for (genvar k = 0; k < Stages; k++) begin : g_stage_check
     always_comb begin
       assert (u_original.pipe_class[k] == u_mutant.pipe_class[k]);
-      assert (u_original.g_level[k+1].node == u_mutant.g_level[k+1].node);
+      assert (u_original.sum_delay[k] == u_mutant.sum_delay[k]);
     end
   end
 
