@@ -183,7 +183,9 @@ module etn_tree_path_check
       .load_we   (1'b0),
       .load_bank (1'b0),
       .load_row  ('0),
-      .load_data ('0)
+      .load_data ('0),
+      .ram_write ('0),
+      .ram_read  ('0)
   );
 
   always_comb begin
