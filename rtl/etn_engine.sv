@@ -44,11 +44,13 @@ module etn_engine
   for (genvar l = 0; l < DEPTH; l++) begin : g_level
     localparam int PathW = (l > 0) ? l : 1;
 
-    logic              read;
-    logic [SLOT_W-1:0] slot;
-    logic [ PathW-1:0] path;
-    logic              read_bank;
-    logic [       l:0] path_next;
+    logic                   read;
+    logic [     SLOT_W-1:0] slot;
+    logic [      PathW-1:0] path;
+    logic                   read_bank;
+    logic [            l:0] path_next;
+    logic [MODEL_BANKS-1:0] ram_write;
+    logic [MODEL_BANKS-1:0] ram_read;
 
     if (l == 0) begin : g_root
       assign read      = bank.start_valid;
@@ -60,6 +62,19 @@ module etn_engine
       assign slot      = bank.level_slot[l-1];
       assign path      = g_level[l-1].path_next;
       assign read_bank = bank.level_model_bank[l-1];
+    end
+
+    // Strobes of the one-port RAMs of a deeper level are decoded here, so that
+    // in the level each RAM address bit is one AND-OR cell. A table write
+    // takes the port, and a read of its bank in the same cycle is lost.
+    if ((SLOTS << l) > REGFILE_WORDS) begin : g_ram_strobes
+      for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
+        assign ram_write[b] = node_we[l] && (load.bank == 1'(b));
+        assign ram_read[b]  = read && (read_bank == 1'(b)) && !ram_write[b];
+      end
+    end else begin : g_no_ram
+      assign ram_write = '0;
+      assign ram_read  = '0;
     end
 
     etn_tree_level #(
@@ -76,7 +91,9 @@ module etn_engine
         .load_we   (node_we[l]),
         .load_bank (load.bank),
         .load_row  (load.row[SLOT_W+l-1:0]),
-        .load_data (node_data)
+        .load_data (node_data),
+        .ram_write (ram_write),
+        .ram_read  (ram_read)
     );
   end
 
@@ -86,9 +103,10 @@ module etn_engine
   // Read in the compare cycle of the last level, one RAM per bank
   logic                               leaf_read;
   logic                               leaf_read_bank;
-  logic                               leaf_bank;
+  logic [MODEL_BANKS-1:0]             leaf_bank;
   logic [  LeafAddrW-1:0]             leaf_read_addr;
   logic [MODEL_BANKS-1:0][LEAF_W-1:0] leaf_rdata;
+  logic [     LEAF_W-1:0]             leaf_next;
 
   assign leaf_read      = bank.level_valid[DEPTH-1];
   assign leaf_read_bank = bank.level_model_bank[DEPTH-1];
@@ -118,9 +136,17 @@ module etn_engine
     );
   end
 
+  // One-hot bank select, one AND-OR cell a bit
+  always_comb begin
+    leaf_next = '0;
+    for (int b = 0; b < MODEL_BANKS; b++) begin
+      leaf_next = leaf_next | ({LEAF_W{leaf_bank[b]}} & leaf_rdata[b]);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    leaf_bank <= leaf_read_bank;
-    leaf      <= leaf_bank ? leaf_rdata[1] : leaf_rdata[0];
+    leaf_bank <= MODEL_BANKS'(1) << leaf_read_bank;
+    leaf      <= leaf_next;
   end
 
 endmodule : etn_engine

@@ -26,10 +26,20 @@ module etn_tree_level
     output logic [           LEVEL:0] path_next,
 
     // table writes
+    // A level whose banks sit in one-port RAMs takes the bank strobes below
+    // instead of load_we and load_bank, and the other levels the reverse.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic              load_we,
     input logic              load_bank,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [ AddrW-1:0] load_row,
-    input logic [NODE_W-1:0] load_data
+    input logic [NODE_W-1:0] load_data,
+
+    // one-port RAM strobes, one-hot by bank
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [MODEL_BANKS-1:0] ram_write,
+    input logic [MODEL_BANKS-1:0] ram_read
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic [ AddrW-1:0] read_addr;
@@ -73,42 +83,58 @@ module etn_tree_level
     );
   end else begin : g_banks
     logic [MODEL_BANKS-1:0][NODE_W-1:0] bank_node;
-    logic                               compare_bank;
+    logic [MODEL_BANKS-1:0]             compare_bank;
 
     for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
       localparam logic Bank = 1'(b);
 
-      logic             bank_we;
-      logic             bank_read;
-      logic [AddrW-1:0] ram_addr;
+      // A bank that fits one register-file macro has its own write port and
+      // needs no address select
+      if ((SLOTS << LEVEL) <= REGFILE_WORDS) begin : g_regfile
+        etn_ram_1r1w #(
+            .WORDS(SLOTS << LEVEL),
+            .WIDTH(NODE_W)
+        ) u_nodes (
+            .clk  (clk),
+            .we   (load_we && (load_bank == Bank)),
+            .waddr(load_row),
+            .wdata(load_data),
+            .re   (read && (read_bank == Bank)),
+            .raddr(read_addr),
+            .rdata(bank_node[b])
+        );
+      end else begin : g_ram
+        logic [AddrW-1:0] ram_addr;
 
-      assign bank_we   = load_we && (load_bank == Bank);
-      assign bank_read = read && (read_bank == Bank);
+        assign ram_addr = ({AddrW{ram_write[b]}} & load_row) | ({AddrW{ram_read[b]}} & read_addr);
 
-      // A table write takes the port, and a read of this bank in the same
-      // cycle is lost
-      assign ram_addr  = bank_we ? load_row : read_addr;
-
-      etn_ram_sp #(
-          .WORDS(SLOTS << LEVEL),
-          .WIDTH(NODE_W)
-      ) u_nodes (
-          .clk  (clk),
-          .ce   (bank_read || bank_we),
-          .we   (bank_we),
-          .addr (ram_addr),
-          .wdata(load_data),
-          .rdata(bank_node[b])
-      );
+        etn_ram_sp #(
+            .WORDS(SLOTS << LEVEL),
+            .WIDTH(NODE_W)
+        ) u_nodes (
+            .clk  (clk),
+            .ce   (ram_read[b] || ram_write[b]),
+            .we   (ram_write[b]),
+            .addr (ram_addr),
+            .wdata(load_data),
+            .rdata(bank_node[b])
+        );
+      end
     end
 
-    // The select takes its bank from a local flop rather than from the level
-    // stage, so that it settles before the RAM data on the level path.
+    // The one-hot select comes from local flops rather than from the level
+    // stage, so that it settles before the RAM data, and each bit is one
+    // AND-OR cell rather than a mux.
     always_ff @(posedge clk) begin
-      compare_bank <= read_bank;
+      compare_bank <= MODEL_BANKS'(1) << read_bank;
     end
 
-    assign node = compare_bank ? bank_node[1] : bank_node[0];
+    always_comb begin
+      node = '0;
+      for (int b = 0; b < MODEL_BANKS; b++) begin
+        node = node | ({NODE_W{compare_bank[b]}} & bank_node[b]);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -122,7 +148,13 @@ module etn_tree_level
       .bin(bin)
   );
 
-  // Ties go left
-  assign branch = (bin > node[BIN_W-1:0]);
+  // Ties go left. The compare is a chain from the least significant bit,
+  // which takes fewer cells than the flow's prefix comparator.
+  always_comb begin
+    branch = 1'b0;
+    for (int i = 0; i < BIN_W; i++) begin
+      branch = (bin[i] && !node[i]) || ((bin[i] == node[i]) && branch);
+    end
+  end
 
 endmodule : etn_tree_level
