@@ -305,7 +305,13 @@ failing case, and the plan was changed as stated.
        when RUN is clear or the active bank is not valid. Only a commit
        while RUN is set and a valid bank is active waits for a SWAP
        (interface specification, sections 12.2 and 12.3).
-     - COVER_L2
+     - Top-level runs ``first_load_f16`` (first commit activates with RUN
+       clear and set, before and after the lock), ``reload_run_clear_f16``
+       (the load sequence with RUN cleared, three times, every crossing after
+       the RUN write on the new bank) and ``meetings_f16`` (RUN set and
+       cleared in the commit cycle, an activation in an orbit boundary
+       cycle), a known issue for its first loader AR while these checks
+       pass. Unit testbench ``bank_control``, scenarios A and C.
    * - L-3
      - high
      - The first load commits and waits up to 10 cycles for its
@@ -317,7 +323,16 @@ failing case, and the plan was changed as stated.
        same write. An accepted LOAD clears the valid bit of its target at
        once, and a swap whose target is not valid at the boundary is
        cancelled (section 12.5).
-     - COVER_L3
+     - Top-level runs ``refusals_f16`` (every refusal cause at its cycle,
+       SWAP with LOAD on a first load and on a shadow load with VALID read
+       from w + 1, SWAP in the commit cycle, from t + 3 and in the
+       activation cycle) and ``shadow_slverr_f16`` (NO_SHADOW after a failed
+       shadow load). ``load_after_swap`` and ``load_after_swap_f16``, known
+       issues for their first loader AR, refuse a SWAP in the wait
+       (LOAD_BUSY). ``make formal``, ``bank`` task ``control``
+       (``f_pending_shadow``, ``f_write_owner``, ``f_write_target``) and task
+       ``reach`` (``r_swap_refused``). Unit testbench ``bank_control``,
+       scenarios A and B.
    * - L-4
      - high
      - With a swap pending, a LOAD of m3 was refused and nothing cleared
@@ -327,7 +342,13 @@ failing case, and the plan was changed as stated.
      - MODEL_OK is cleared in the cycle after the LOAD write is accepted,
        whether the load starts, waits or is refused, and a refused LOAD
        ends as a failed load with cause SWAP (sections 12.2 and 12.5).
-     - COVER_L4
+     - Top-level runs ``refusals_f16`` (LOAD with a swap pending: MODEL_OK
+       clear, BUSY and DRAIN at w + 1, CAUSE SWAP at w + 3, LOAD_ERR, no
+       read) and ``meetings_f16`` (LOAD refused in the boundary cycle, and
+       loads from t + 3 and in the activation cycle that wait with MODEL_OK
+       clear), and ``load_after_swap`` and ``load_after_swap_f16`` (MODEL_OK
+       clear and LOAD_WAIT set from w + 1 to s). The last three are known
+       issues for their first loader AR while these checks pass.
    * - L-5
      - high
      - A one-port RAM per bank for every table takes the default build to
@@ -339,7 +360,14 @@ failing case, and the plan was changed as stated.
        whose doubled table fits a register-file macro use one 1R1W macro
        with the bank as the top address bit. Only the deeper node levels
        and the leaf table have a RAM per bank and a select.
-     - COVER_L5
+     - ``make synth`` (cells of the default build). ``make formal``,
+       ``bank`` task ``cut`` (``f_cut_owner``, ``f_cut_target``) and task
+       ``reach`` (``r_cut_write``, ``r_head_waits``). Top-level runs
+       ``shadow_load`` and ``shadow_load_f16`` (a shadow load at full trigger
+       rate with every word unmasked) and ``swap``, ``swap_f16``,
+       ``swap_f32`` and ``swap_d8`` (every word scored on a separate model of
+       its own bank's image, with reloads of the shadow at the reduced
+       builds).
    * - L-6
      - medium
      - A SWAP_ORBIT more than 2^31 orbits behind the count compares as the
@@ -349,4 +377,8 @@ failing case, and the plan was changed as stated.
        (section 12.4). STATUS.SWAP_PEND shows a pending swap and ABORT
        cancels it. A wider counter was not added, because the value is
        written just before SWAP and does not go stale.
-     - COVER_L6
+     - Top-level run ``refusals_f16`` (SWAP_ORBIT more than 2^31 orbits
+       behind stays pending over a boundary with SWAP_PEND read set, then
+       ABORT, and 2^31 - 1 behind swaps at the next boundary). Unit
+       testbench ``bank_control``, scenario B (2^31 never swaps, 2^31 - 1
+       does).
