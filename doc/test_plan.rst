@@ -440,6 +440,9 @@ The target fails when any of these holds:
   parsed,
 * the shipped RTL is below 90 % of its lines or of its branches,
 * a cover point is missed, or has no data, and is not excluded,
+* a cover point of the table of section 7.3 is in no cover module or in
+  another module than the table gives, or a cover module holds a point that
+  the table does not list,
 * an exclusion matches no point.
 
 7.2 Counting
@@ -554,31 +557,32 @@ reset_first_write        etn_top_cover         register write half accepted in t
                                                above
 reset_first_read         etn_top_cover         the same for a register read
 reset_first_marker       etn_top_cover         the same for the orbit marker
-swap_done                etn_top_cover         swap made at an orbit boundary
-swap_marker              etn_top_cover         swap made at a boundary of a marker reload
-swap_with_load           etn_top_cover         SWAP refused with cause WITH_LOAD
-swap_unlocked            etn_top_cover         SWAP refused with cause UNLOCKED
-swap_pending             etn_top_cover         SWAP refused with cause PENDING
-swap_load_busy           etn_top_cover         SWAP refused with cause LOAD_BUSY
-swap_load_wait           etn_top_cover         the same while the load waits for its bank
-swap_activating          etn_top_cover         SWAP refused with cause ACTIVATING
-swap_no_shadow           etn_top_cover         SWAP refused with cause NO_SHADOW
-swap_abort               etn_top_cover         pending swap cancelled by ABORT
-load_swap                etn_top_cover         load ended with cause SWAP
-load_wait                etn_top_cover         STATUS.LOAD_WAIT rises
-load_wait_abort          etn_top_cover         ABORT accepted while a load waits
-activation_locked        etn_top_cover         activation at a crossing boundary after the
+swap_done                etn_bank_cover        swap made at an orbit boundary
+swap_marker              etn_bank_cover        swap made at a boundary of a marker reload
+swap_with_load           etn_bank_cover        SWAP refused with cause WITH_LOAD
+swap_unlocked            etn_bank_cover        SWAP refused with cause UNLOCKED
+swap_pending             etn_bank_cover        SWAP refused with cause PENDING
+swap_load_busy           etn_bank_cover        SWAP refused with cause LOAD_BUSY
+swap_load_wait           etn_bank_cover        the same while the load waits for its bank
+swap_activating          etn_bank_cover        SWAP refused with cause ACTIVATING
+swap_no_shadow           etn_bank_cover        SWAP refused with cause NO_SHADOW
+swap_abort               etn_bank_cover        pending swap cancelled by ABORT
+load_swap                etn_bank_cover        load ended with cause SWAP
+load_wait                etn_bank_cover        STATUS.LOAD_WAIT rises
+load_wait_abort          etn_bank_cover        ABORT accepted while a load waits
+activation_locked        etn_bank_cover        activation at a crossing boundary after the
                                                lock
-meet_swap_boundary       etn_top_cover         SWAP accepted in the cycle of a boundary that
+meet_swap_boundary       etn_bank_cover        SWAP accepted in the cycle of a boundary that
                                                makes a swap
-meet_abort_boundary      etn_top_cover         the same for ABORT
-meet_load_boundary       etn_top_cover         the same for LOAD
-meet_activation_orbit    etn_top_cover         activation in an orbit boundary cycle
-meet_swap_commit         etn_top_cover         SWAP accepted in the commit cycle t + 2
-meet_swap_activation     etn_top_cover         SWAP accepted in the activation cycle a
-meet_load_activating     etn_top_cover         LOAD accepted from t + 3 to a
-meet_run_commit          etn_top_cover         RUN written in the commit cycle t + 2
-meet_reset_boundary      etn_top_cover         reset in a boundary cycle with a swap due
+meet_abort_boundary      etn_bank_cover        the same for ABORT
+meet_load_boundary       etn_bank_cover        the same for LOAD
+meet_activation_orbit    etn_bank_cover        activation in an orbit boundary cycle
+meet_swap_commit         etn_bank_cover        SWAP accepted in the commit cycle t + 2
+meet_swap_activation     etn_bank_cover        SWAP accepted in the activation cycle a
+meet_load_activating     etn_bank_cover        LOAD accepted from t + 3 to a
+meet_run_commit          etn_bank_cover        RUN changed by a CTRL write in the commit
+                                               cycle t + 2
+meet_reset_boundary      etn_bank_cover        reset in a boundary cycle with a swap due
 ======================== ===================== ============================================
 
 The reset points start in the last cycle before reset, so the power-on reset,

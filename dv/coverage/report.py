@@ -9,9 +9,9 @@ Usage: report.py DATA [--exclusions FILE] [--target PERCENT]
 Lines and branches of the files in rtl/etn_top.f are reported per file and in
 total, those of rtl/etn_sva.f apart, and every cover property of dv/cover by
 name. The exit status is 1 when a total is below the target, a cover point is
-missed and not excluded, a cover point or a shipped file has no data, an
-exclusion has no reason or matches nothing, or a line of any input cannot be
-parsed.
+missed and not excluded, a cover point or a shipped file has no data, the
+cover points of the modules and of the test plan table differ, an exclusion
+has no reason or matches nothing, or a line of any input cannot be parsed.
 """
 
 import argparse
@@ -189,6 +189,38 @@ def declared_covers():
 
 
 # =============================================================================
+# Cover points listed in the test plan
+# =============================================================================
+PLAN = os.path.join("doc", "test_plan.rst")
+PLAN_SECTION = "7.3 Cover points"
+
+
+def planned_covers():
+    """Name and module of every row of the cover point table of the plan."""
+    with open(os.path.join(ROOT, PLAN)) as handle:
+        text = handle.read().splitlines()
+    if PLAN_SECTION not in text:
+        raise ParseError(f"{PLAN}: no section '{PLAN_SECTION}'")
+    rules = 0
+    names = {}
+    for number, line in enumerate(text[text.index(PLAN_SECTION):], text.index(PLAN_SECTION) + 1):
+        if re.fullmatch(r"=+( +=+)+", line):
+            rules += 1
+            if rules == 3:
+                break
+            continue
+        if rules != 2 or not line.strip() or line[0] == " ":
+            continue
+        fields = line.split()
+        if len(fields) < 3 or not re.fullmatch(r"\w+", fields[0]) or not re.fullmatch(r"\w+", fields[1]):
+            raise ParseError(f"{PLAN}:{number}: not a cover point row: {line}")
+        names[fields[0]] = fields[1]
+    if rules != 3 or not names:
+        raise ParseError(f"{PLAN}: cover point table of section {PLAN_SECTION} not found whole")
+    return names
+
+
+# =============================================================================
 # Report
 # =============================================================================
 def percent(hit, total):
@@ -245,6 +277,7 @@ def main():
         checkers = [name for name in file_list("rtl/etn_sva.f")]
         rows = read_exclusions(args.exclusions)
         declared = declared_covers()
+        planned = planned_covers()
     except (OSError, ParseError, re.error) as error:
         print(f"report.py: {error}")
         return 1
@@ -304,6 +337,13 @@ def main():
         print(f"  {name:28} {hits.get(name, 0):10}  {state}")
     for name in sorted(found - set(declared)):
         failures.append(f"cover point {name} in the data but in no cover module")
+    for name, module in sorted(planned.items()):
+        if name not in declared:
+            failures.append(f"cover point {name} of the test plan is in no cover module")
+        elif os.path.basename(declared[name]) != module + ".sv":
+            failures.append(f"cover point {name} is in {declared[name]}, the test plan gives {module}")
+    for name in sorted(set(declared) - set(planned)):
+        failures.append(f"cover point {name} of {declared[name]} is not in the test plan")
 
     for row in rows:
         if row["kind"] == "cover" and row["name"] in hits and hits[row["name"]]:

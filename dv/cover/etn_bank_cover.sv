@@ -1,0 +1,164 @@
+// =============================================================================
+// etn_bank_cover.sv : model bank refusal, cancellation and meeting points
+// =============================================================================
+
+module etn_bank_cover
+  import etn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic orbit,
+
+    // timebase
+    input logic               locked,
+    input logic [PHASE_W-1:0] phase,
+    input logic [   BX_W-1:0] bx,
+    input logic [ORBIT_W-1:0] orbit_count,
+    input logic [   BX_W-1:0] orbit_len,
+
+    // register commands and load status
+    input logic        run,
+    input logic        load_req,
+    input logic        abort_req,
+    input logic        load_busy,
+    input load_cause_e load_cause,
+
+    // bank state
+    input logic                      swap_req,
+    input logic        [ORBIT_W-1:0] swap_orbit,
+    input logic                      activating,
+    input logic                      pending,
+    input swap_cause_e               swap_cause,
+    input logic                      swapped,
+    input logic                      refused,
+    input logic                      commit,
+    input logic                      waiting
+);
+
+  localparam logic [PHASE_W-1:0] LastPhase = PHASE_W'(XING_CYCLES - 1);
+
+  // ===========================================================================
+  // Boundaries and activations
+  // ===========================================================================
+  logic               cycle0;
+  logic               activation;
+  logic               orbit_boundary;
+  logic               marker_reload;
+  logic               marker_reload_q;
+  logic               waiting_q;
+  logic               pending_q;
+  logic [   BX_W-1:0] bx_q;
+  logic [ORBIT_W-1:0] orbit_count_q;
+  logic [ORBIT_W-1:0] swap_orbit_q;
+  logic [ORBIT_W-1:0] taken_orbit;
+  logic [ORBIT_W-1:0] distance;
+  logic               swap_due_next;
+
+  // Before the lock every cycle counts as a crossing boundary
+  assign cycle0 = locked ? phase == '0 : 1'b1;
+  assign activation = activating && cycle0;
+  assign orbit_boundary = locked && phase == '0 && orbit_count != orbit_count_q;
+
+  // A marker at phase 0 of a crossing that does not wrap reloads BX
+  assign marker_reload = locked && orbit && phase == '0 && int'(bx_q) + 1 < int'(orbit_len);
+
+  // The next cycle opens an orbit in which the pending swap is due
+  assign distance = orbit_count + 1'b1 - taken_orbit;
+  assign swap_due_next  = locked && pending && phase == LastPhase && int'(bx) + 1 >= int'(orbit_len)
+      && !distance[ORBIT_W-1];
+
+  // The orbit of a swap is SWAP_ORBIT in the cycle the swap became pending
+  always_ff @(posedge clk) begin
+    bx_q            <= bx;
+    orbit_count_q   <= orbit_count;
+    swap_orbit_q    <= swap_orbit;
+    waiting_q       <= waiting;
+    pending_q       <= pending;
+    marker_reload_q <= marker_reload;
+    if (pending && !pending_q) taken_orbit <= swap_orbit_q;
+  end
+
+  // ===========================================================================
+  // Swaps, refusals and cancellations
+  // ===========================================================================
+  swap_done :
+  cover property (@(posedge clk) disable iff (!rst_n) swapped);
+  swap_marker :
+  cover property (@(posedge clk) disable iff (!rst_n) swapped && marker_reload_q);
+  swap_with_load :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && swap_cause == SC_WITH_LOAD);
+  swap_unlocked :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && swap_cause == SC_UNLOCKED);
+  swap_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && swap_cause == SC_PENDING);
+  swap_load_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && swap_cause == SC_LOAD_BUSY);
+  swap_load_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && swap_cause == SC_LOAD_BUSY && waiting_q);
+  swap_activating :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && swap_cause == SC_ACTIVATING);
+  swap_no_shadow :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && swap_cause == SC_NO_SHADOW);
+  swap_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && swap_cause == SC_ABORT);
+
+  // ===========================================================================
+  // Loads and activations
+  // ===========================================================================
+  load_swap :
+  cover property (@(posedge clk) disable iff (!rst_n) !load_busy && load_cause == LC_SWAP);
+  load_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) waiting && !waiting_q);
+  load_wait_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_req && waiting);
+  activation_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) activation && locked);
+
+  // ===========================================================================
+  // Meeting points
+  // ===========================================================================
+  meet_swap_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) swap_req ##1 swapped);
+  meet_abort_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_req ##1 swapped);
+  meet_load_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) load_req ##1 swapped);
+  meet_activation_orbit :
+  cover property (@(posedge clk) disable iff (!rst_n) activation && orbit_boundary);
+  meet_swap_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) swap_req && commit);
+  meet_swap_activation :
+  cover property (@(posedge clk) disable iff (!rst_n) swap_req && activation);
+  meet_load_activating :
+  cover property (@(posedge clk) disable iff (!rst_n) load_req && activating && !load_busy);
+  meet_run_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) commit ##1 run != $past(run));
+  meet_reset_boundary :
+  cover property (@(posedge clk) (rst_n && swap_due_next) ##1 !rst_n);
+
+endmodule : etn_bank_cover
+
+bind etn_top etn_bank_cover u_etn_bank_cover (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .orbit      (orbit),
+    .locked     (csr.locked),
+    .phase      (timebase.phase),
+    .bx         (csr.bx),
+    .orbit_count(csr.orbit),
+    .orbit_len  (csr.orbit_len),
+    .run        (csr.run),
+    .load_req   (csr.load_req),
+    .abort_req  (csr.abort_req),
+    .load_busy  (csr.load_busy),
+    .load_cause (csr.load_cause),
+    .swap_req   (model_bank.swap_req),
+    .swap_orbit (model_bank.swap_orbit),
+    .activating (model_bank.activating),
+    .pending    (model_bank.swap_pending),
+    .swap_cause (model_bank.swap_cause),
+    .swapped    (model_bank.swap_done),
+    .refused    (model_bank.swap_err),
+    .commit     (model_bank.commit),
+    .waiting    (model_bank.load_wait)
+);
