@@ -476,7 +476,10 @@ that hold two or more points, so its lcov data leaves out case items and
 elsif arms on lines of their own, and it reports cover properties as lines.
 It is not used for the figures.
 
-Every exclusion is a row of dv/coverage/exclusions.txt with its reason. Code
+Every exclusion is a row of dv/coverage/exclusions.txt with its reason. A row
+leaves out the lines of a range, of a text match or of a function, or one
+branch arm of the line that matches a text, so that a guard can be left out
+without the arms beside it. Code
 under ```ifdef SYNTHESIS`` (the clock gate and AND-OR cells) and generate
 branches that no tested build elaborates (the RAM tiling for other macro
 shapes) are not compiled into the simulation, carry no points and need no
@@ -489,6 +492,11 @@ pick_kind in etn_ram_sp and       constant functions run at elaboration only,
 etn_ram_1r1w, update_masks in     folded into the parameters they set
 etn_crc32, low_bits, block and
 map_of_blocks in etn_regs
+SC_TARGET arm of the swap cause   a due swap with the shadow not valid cannot
+in etn_event_in                   be reached through the registers (interface
+                                  specification, section 12.4), and the bank
+                                  proof f_pending_shadow shows that no swap is
+                                  pending without a valid shadow
 ================================= =============================================
 
 7.3 Cover points
@@ -723,7 +731,10 @@ runs passes.
 The cover points of the banks are the swap_*, load_swap, load_wait*,
 activation_locked and meet_* rows of section 7.3, one for each SWAP refusal
 cause, each cancellation and each meeting of section 12.6 that can occur.
-A swap cancelled at its boundary because the shadow is not valid (cause
-TARGET) cannot be reached through the registers, as section 12.4 gives, so
-no run reaches it and it has no cover point. A commit in the boundary cycle
-cannot occur and has no cover point either.
+They are in etn_bank_cover, which is bound into the top level and reads the
+register commands, the bank state and the timebase that the units pass
+each other. A swap cancelled at its boundary because the shadow is not valid
+(cause TARGET) cannot be reached through the registers, as section 12.4
+gives, so no run reaches it, it has no cover point and its arm is excluded
+(section 7.2). A commit in the boundary cycle cannot occur and has no cover
+point either.

@@ -116,7 +116,8 @@ def read_points(path):
 # =============================================================================
 def read_exclusions(path):
     """Rows "lines FILE FIRST[-LAST] reason", "text FILE REGEX reason",
-    "function FILE NAME reason" and "cover NAME reason"."""
+    "function FILE NAME reason", "arm FILE REGEX KIND reason" and
+    "cover NAME reason"."""
     rows = []
     if not path:
         return rows
@@ -130,6 +131,12 @@ def read_exclusions(path):
             if kind == "cover" and len(parts) >= 3:
                 reason = text.split(None, 2)[2]
                 rows.append({"kind": kind, "name": parts[1], "reason": reason, "where": number, "used": 0})
+            elif kind == "arm" and len(text.split(None, 4)) == 5:
+                parts = text.split(None, 4)
+                if parts[3] not in ARM_KINDS | BRANCH_KINDS:
+                    raise ParseError(f"{path}:{number}: no branch point kind '{parts[3]}'")
+                rows.append({"kind": kind, "file": relative(parts[1]), "pattern": re.compile(parts[2]),
+                             "point": parts[3], "reason": parts[4], "where": number, "used": 0})
             elif kind == "function" and len(parts) == 4:
                 rows.append({"kind": kind, "file": relative(parts[1]), "name": parts[2], "reason": parts[3],
                              "where": number, "used": 0})
@@ -163,9 +170,19 @@ def excluded_lines(rows, sources):
                     row["lines"].add(number)
                     if re.search(r"\bendfunction\b", source):
                         inside = False
-        if row["kind"] != "cover":
+        if row["kind"] not in ("cover", "arm"):
             lines[row["file"]] |= row["lines"]
     return lines
+
+
+def excluded_arm(rows, sources, path, line, kind):
+    """The arm row that leaves out this one branch point, if any."""
+    for row in rows:
+        if row["kind"] == "arm" and row["file"] == path and row["point"] == kind:
+            text = sources.get(path, [])
+            if 0 < line <= len(text) and row["pattern"].search(text[line - 1]):
+                return row
+    return None
 
 
 # =============================================================================
@@ -227,7 +244,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def measure(points, files, excluded, report_rows):
+def measure(points, files, excluded, report_rows, sources):
     """Per-file line and branch counts, with exclusions applied."""
     table = {}
     for name in files:
@@ -237,9 +254,13 @@ def measure(points, files, excluded, report_rows):
         for (path, _line, _column, kind_type, kind), point in points.items():
             if path != name or kind_type == "user":
                 continue
+            arm = excluded_arm(report_rows, sources, name, _line, kind)
+            if arm:
+                arm["used"] += 1
+                continue
             kept = point["lines"] - excluded.get(name, set())
             for row in report_rows:
-                if row["kind"] != "cover" and row["file"] == name and row["lines"] & point["lines"]:
+                if row["kind"] not in ("cover", "arm") and row["file"] == name and row["lines"] & point["lines"]:
                     row["used"] += 1
             if not kept:
                 continue
@@ -290,10 +311,10 @@ def main():
     failures = []
 
     # Lines and branches
-    shipped_table = measure(points, shipped, excluded, rows)
+    shipped_table = measure(points, shipped, excluded, rows, sources)
     totals = print_table("Shipped RTL (rtl/etn_top.f)", shipped_table)
     print()
-    print_table("Bound checkers (rtl/etn_sva.f), reported apart", measure(points, checkers, excluded, rows))
+    print_table("Bound checkers (rtl/etn_sva.f), reported apart", measure(points, checkers, excluded, rows, sources))
     lh, lt, bh, bt = totals
     if percent(lh, lt) < args.target:
         failures.append(f"shipped lines {percent(lh, lt):.1f} % below {args.target:.0f} %")
