@@ -1606,6 +1606,8 @@ void Bench::test_bank() {
       const char* const names[] = {"loads",  "loads refused",  "aborted loads", "swaps taken", "swaps refused",
                                    "far swaps", "swap aborts", "RUN changes",  "SWAPs in a load", "resets"};
       std::array<uint64_t, 10> done{};
+      std::array<int64_t, 10> first{};
+      first.fill(-1);
       std::vector<std::vector<uint8_t>> pool = {b.image_, b.second_image_, extra_image(30)};
       const uint32_t bases[] = {kThirdBase, kFourthBase};
       uint32_t words = static_cast<uint32_t>(b.image_.size() / 16);
@@ -1726,6 +1728,8 @@ void Bench::test_bank() {
             break;
         }
         if (label.empty()) continue;
+        for (size_t i = 0; i < done.size(); ++i)
+          if (done[i] && first[i] < 0) first[i] = earlier + b.crossing();
         for (uint64_t i = 0; i < kSettleCycles; ++i) step();
         expect_status(bank_bits(), kBankFields, "random run, after " + label);
         clear_swap_irq();
@@ -1735,6 +1739,16 @@ void Bench::test_bank() {
       std::string counts;
       for (size_t i = 0; i < done.size(); ++i) counts += std::string(i ? ", " : "") + std::to_string(done[i]) + " " + names[i];
       std::printf("note: bank_random: %lld crossings with %s\n", static_cast<long long>(earlier), counts.c_str());
+
+      // first crossing by which each kind was done, for choosing a run length
+      std::string firsts;
+      int64_t all_by = 0;
+      for (size_t i = 0; i < done.size(); ++i) {
+        firsts += std::string(i ? ", " : "") + names[i] + " " + (first[i] < 0 ? "none" : std::to_string(first[i]));
+        all_by = first[i] < 0 || all_by < 0 ? -1 : std::max(all_by, first[i]);
+      }
+      std::printf("note: bank_random: first done at crossing: %s; every kind by %s\n", firsts.c_str(),
+                  all_by < 0 ? "none" : std::to_string(all_by).c_str());
       end_run("bank_random", b.crossing() + 20);
       // A run of fewer actions, as at the default build where a load takes
       // 750 crossings, names the kinds it missed and is not failed for them.
