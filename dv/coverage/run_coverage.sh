@@ -101,7 +101,7 @@ if [[ $written -ne $expected ]]; then
   echo "FAIL $written top-level data files for $expected runs"
   status=1
 fi
-units_expected=$(grep -cE '^(PASS|FAIL) (bin_lane|engine)_' "$unit_log")
+units_expected=$(grep -cE '^(PASS|FAIL) (bin_lane|engine|bank_control)_' "$unit_log")
 units_written=$(find "$unit_dir" -maxdepth 1 -name '*.dat' | wc -l)
 if [[ $units_expected -eq 0 || $units_written -ne $units_expected ]]; then
   echo "FAIL $units_written unit data files for $units_expected testbench runs"
