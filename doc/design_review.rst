@@ -311,7 +311,9 @@ failing case, and the plan was changed as stated.
        the RUN write on the new bank) and ``meetings_f16`` (RUN set and
        cleared in the commit cycle, an activation in an orbit boundary
        cycle), a known issue for its first loader AR while these checks
-       pass. Unit testbench ``bank_control``, scenarios A and C.
+       pass. Unit testbench ``bank_control``, scenarios A and C. Cover
+       points ``activation_locked``, ``meet_activation_orbit`` and
+       ``meet_run_commit``.
    * - L-3
      - high
      - The first load commits and waits up to 10 cycles for its
@@ -332,7 +334,10 @@ failing case, and the plan was changed as stated.
        (LOAD_BUSY). ``make formal``, ``bank`` task ``control``
        (``f_pending_shadow``, ``f_write_owner``, ``f_write_target``) and task
        ``reach`` (``r_swap_refused``). Unit testbench ``bank_control``,
-       scenarios A and B.
+       scenarios A and B. Cover points ``swap_with_load``,
+       ``swap_unlocked``, ``swap_pending``, ``swap_load_busy``,
+       ``swap_load_wait``, ``swap_activating``, ``swap_no_shadow``,
+       ``meet_swap_commit`` and ``meet_swap_activation``.
    * - L-4
      - high
      - With a swap pending, a LOAD of m3 was refused and nothing cleared
@@ -348,7 +353,9 @@ failing case, and the plan was changed as stated.
        loads from t + 3 and in the activation cycle that wait with MODEL_OK
        clear), and ``load_after_swap`` and ``load_after_swap_f16`` (MODEL_OK
        clear and LOAD_WAIT set from w + 1 to s). The last three are known
-       issues for their first loader AR while these checks pass.
+       issues for their first loader AR while these checks pass. Cover
+       points ``load_swap``, ``load_wait``, ``meet_load_boundary`` and
+       ``meet_load_activating``.
    * - L-5
      - high
      - A one-port RAM per bank for every table takes the default build to
@@ -381,4 +388,4 @@ failing case, and the plan was changed as stated.
        behind stays pending over a boundary with SWAP_PEND read set, then
        ABORT, and 2^31 - 1 behind swaps at the next boundary). Unit
        testbench ``bank_control``, scenario B (2^31 never swaps, 2^31 - 1
-       does).
+       does). Cover point ``swap_abort``.
