@@ -718,7 +718,11 @@ wait of a load after a swap. load_after_swap runs at the default build for
 that wait as well. bank_random settles each action before the next, so its
 STATUS reads follow from the account, and it runs with ``make sweep`` at both
 of its builds, for example ``make sweep SWEEP_RUNS='^bank_random$'
-SWEEP_BUILDS='own F16_E4_D4_C1'``.
+SWEEP_BUILDS='own F16_E4_D4_C1'``. The run prints the crossing at which it
+first did each kind of action. At F64_E16_D6_C4 a load takes about 750
+crossings, and with seed 11 the last kind first occurs at crossing 15,533
+(``make test SEED=11``), so the run keeps its 20,000 crossings in the test
+list.
 
 load_after_swap (at both builds) and meetings_f16 are known issues in
 dv/tests/tests.txt while the block shows the first loader AR in cycle s + 2,
