@@ -440,6 +440,9 @@ The target fails when any of these holds:
   parsed,
 * the shipped RTL is below 90 % of its lines or of its branches,
 * a cover point is missed, or has no data, and is not excluded,
+* a cover point of the table of section 7.3 is in no cover module or in
+  another module than the table gives, or a cover module holds a point that
+  the table does not list,
 * an exclusion matches no point.
 
 7.2 Counting
@@ -473,7 +476,10 @@ that hold two or more points, so its lcov data leaves out case items and
 elsif arms on lines of their own, and it reports cover properties as lines.
 It is not used for the figures.
 
-Every exclusion is a row of dv/coverage/exclusions.txt with its reason. Code
+Every exclusion is a row of dv/coverage/exclusions.txt with its reason. A row
+leaves out the lines of a range, of a text match or of a function, or one
+branch arm of the line that matches a text, so that a guard can be left out
+without the arms beside it. Code
 under ```ifdef SYNTHESIS`` (the clock gate and AND-OR cells) and generate
 branches that no tested build elaborates (the RAM tiling for other macro
 shapes) are not compiled into the simulation, carry no points and need no
@@ -486,6 +492,11 @@ pick_kind in etn_ram_sp and       constant functions run at elaboration only,
 etn_ram_1r1w, update_masks in     folded into the parameters they set
 etn_crc32, low_bits, block and
 map_of_blocks in etn_regs
+SC_TARGET arm of the swap cause   a due swap with the shadow not valid cannot
+in etn_event_in                   be reached through the registers (interface
+                                  specification, section 12.4), and the bank
+                                  proof f_pending_shadow shows that no swap is
+                                  pending without a valid shadow
 ================================= =============================================
 
 7.3 Cover points
@@ -554,31 +565,32 @@ reset_first_write        etn_top_cover         register write half accepted in t
                                                above
 reset_first_read         etn_top_cover         the same for a register read
 reset_first_marker       etn_top_cover         the same for the orbit marker
-swap_done                etn_top_cover         swap made at an orbit boundary
-swap_marker              etn_top_cover         swap made at a boundary of a marker reload
-swap_with_load           etn_top_cover         SWAP refused with cause WITH_LOAD
-swap_unlocked            etn_top_cover         SWAP refused with cause UNLOCKED
-swap_pending             etn_top_cover         SWAP refused with cause PENDING
-swap_load_busy           etn_top_cover         SWAP refused with cause LOAD_BUSY
-swap_load_wait           etn_top_cover         the same while the load waits for its bank
-swap_activating          etn_top_cover         SWAP refused with cause ACTIVATING
-swap_no_shadow           etn_top_cover         SWAP refused with cause NO_SHADOW
-swap_abort               etn_top_cover         pending swap cancelled by ABORT
-load_swap                etn_top_cover         load ended with cause SWAP
-load_wait                etn_top_cover         STATUS.LOAD_WAIT rises
-load_wait_abort          etn_top_cover         ABORT accepted while a load waits
-activation_locked        etn_top_cover         activation at a crossing boundary after the
+swap_done                etn_bank_cover        swap made at an orbit boundary
+swap_marker              etn_bank_cover        swap made at a boundary of a marker reload
+swap_with_load           etn_bank_cover        SWAP refused with cause WITH_LOAD
+swap_unlocked            etn_bank_cover        SWAP refused with cause UNLOCKED
+swap_pending             etn_bank_cover        SWAP refused with cause PENDING
+swap_load_busy           etn_bank_cover        SWAP refused with cause LOAD_BUSY
+swap_load_wait           etn_bank_cover        the same while the load waits for its bank
+swap_activating          etn_bank_cover        SWAP refused with cause ACTIVATING
+swap_no_shadow           etn_bank_cover        SWAP refused with cause NO_SHADOW
+swap_abort               etn_bank_cover        pending swap cancelled by ABORT
+load_swap                etn_bank_cover        load ended with cause SWAP
+load_wait                etn_bank_cover        STATUS.LOAD_WAIT rises
+load_wait_abort          etn_bank_cover        ABORT accepted while a load waits
+activation_locked        etn_bank_cover        activation at a crossing boundary after the
                                                lock
-meet_swap_boundary       etn_top_cover         SWAP accepted in the cycle of a boundary that
+meet_swap_boundary       etn_bank_cover        SWAP accepted in the cycle of a boundary that
                                                makes a swap
-meet_abort_boundary      etn_top_cover         the same for ABORT
-meet_load_boundary       etn_top_cover         the same for LOAD
-meet_activation_orbit    etn_top_cover         activation in an orbit boundary cycle
-meet_swap_commit         etn_top_cover         SWAP accepted in the commit cycle t + 2
-meet_swap_activation     etn_top_cover         SWAP accepted in the activation cycle a
-meet_load_activating     etn_top_cover         LOAD accepted from t + 3 to a
-meet_run_commit          etn_top_cover         RUN written in the commit cycle t + 2
-meet_reset_boundary      etn_top_cover         reset in a boundary cycle with a swap due
+meet_abort_boundary      etn_bank_cover        the same for ABORT
+meet_load_boundary       etn_bank_cover        the same for LOAD
+meet_activation_orbit    etn_bank_cover        activation in an orbit boundary cycle
+meet_swap_commit         etn_bank_cover        SWAP accepted in the commit cycle t + 2
+meet_swap_activation     etn_bank_cover        SWAP accepted in the activation cycle a
+meet_load_activating     etn_bank_cover        LOAD accepted from t + 3 to a
+meet_run_commit          etn_bank_cover        RUN changed by a CTRL write in the commit
+                                               cycle t + 2
+meet_reset_boundary      etn_bank_cover        reset in a boundary cycle with a swap due
 ======================== ===================== ============================================
 
 The reset points start in the last cycle before reset, so the power-on reset,
@@ -706,7 +718,11 @@ wait of a load after a swap. load_after_swap runs at the default build for
 that wait as well. bank_random settles each action before the next, so its
 STATUS reads follow from the account, and it runs with ``make sweep`` at both
 of its builds, for example ``make sweep SWEEP_RUNS='^bank_random$'
-SWEEP_BUILDS='own F16_E4_D4_C1'``.
+SWEEP_BUILDS='own F16_E4_D4_C1'``. The run prints the crossing at which it
+first did each kind of action. At F64_E16_D6_C4 a load takes about 750
+crossings, and with seed 11 the last kind first occurs at crossing 15,533
+(``make test SEED=11``), so the run keeps its 20,000 crossings in the test
+list.
 
 load_after_swap (at both builds) and meetings_f16 are known issues in
 dv/tests/tests.txt while the block shows the first loader AR in cycle s + 2,
@@ -719,7 +735,10 @@ runs passes.
 The cover points of the banks are the swap_*, load_swap, load_wait*,
 activation_locked and meet_* rows of section 7.3, one for each SWAP refusal
 cause, each cancellation and each meeting of section 12.6 that can occur.
-A swap cancelled at its boundary because the shadow is not valid (cause
-TARGET) cannot be reached through the registers, as section 12.4 gives, so
-no run reaches it and it has no cover point. A commit in the boundary cycle
-cannot occur and has no cover point either.
+They are in etn_bank_cover, which is bound into the top level and reads the
+register commands, the bank state and the timebase that the units pass
+each other. A swap cancelled at its boundary because the shadow is not valid
+(cause TARGET) cannot be reached through the registers, as section 12.4
+gives, so no run reaches it, it has no cover point and its arm is excluded
+(section 7.2). A commit in the boundary cycle cannot occur and has no cover
+point either.

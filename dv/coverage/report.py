@@ -9,9 +9,9 @@ Usage: report.py DATA [--exclusions FILE] [--target PERCENT]
 Lines and branches of the files in rtl/etn_top.f are reported per file and in
 total, those of rtl/etn_sva.f apart, and every cover property of dv/cover by
 name. The exit status is 1 when a total is below the target, a cover point is
-missed and not excluded, a cover point or a shipped file has no data, an
-exclusion has no reason or matches nothing, or a line of any input cannot be
-parsed.
+missed and not excluded, a cover point or a shipped file has no data, the
+cover points of the modules and of the test plan table differ, an exclusion
+has no reason or matches nothing, or a line of any input cannot be parsed.
 """
 
 import argparse
@@ -116,7 +116,8 @@ def read_points(path):
 # =============================================================================
 def read_exclusions(path):
     """Rows "lines FILE FIRST[-LAST] reason", "text FILE REGEX reason",
-    "function FILE NAME reason" and "cover NAME reason"."""
+    "function FILE NAME reason", "arm FILE REGEX KIND reason" and
+    "cover NAME reason"."""
     rows = []
     if not path:
         return rows
@@ -130,6 +131,12 @@ def read_exclusions(path):
             if kind == "cover" and len(parts) >= 3:
                 reason = text.split(None, 2)[2]
                 rows.append({"kind": kind, "name": parts[1], "reason": reason, "where": number, "used": 0})
+            elif kind == "arm" and len(text.split(None, 4)) == 5:
+                parts = text.split(None, 4)
+                if parts[3] not in ARM_KINDS | BRANCH_KINDS:
+                    raise ParseError(f"{path}:{number}: no branch point kind '{parts[3]}'")
+                rows.append({"kind": kind, "file": relative(parts[1]), "pattern": re.compile(parts[2]),
+                             "point": parts[3], "reason": parts[4], "where": number, "used": 0})
             elif kind == "function" and len(parts) == 4:
                 rows.append({"kind": kind, "file": relative(parts[1]), "name": parts[2], "reason": parts[3],
                              "where": number, "used": 0})
@@ -163,9 +170,19 @@ def excluded_lines(rows, sources):
                     row["lines"].add(number)
                     if re.search(r"\bendfunction\b", source):
                         inside = False
-        if row["kind"] != "cover":
+        if row["kind"] not in ("cover", "arm"):
             lines[row["file"]] |= row["lines"]
     return lines
+
+
+def excluded_arm(rows, sources, path, line, kind):
+    """The arm row that leaves out this one branch point, if any."""
+    for row in rows:
+        if row["kind"] == "arm" and row["file"] == path and row["point"] == kind:
+            text = sources.get(path, [])
+            if 0 < line <= len(text) and row["pattern"].search(text[line - 1]):
+                return row
+    return None
 
 
 # =============================================================================
@@ -189,13 +206,45 @@ def declared_covers():
 
 
 # =============================================================================
+# Cover points listed in the test plan
+# =============================================================================
+PLAN = os.path.join("doc", "test_plan.rst")
+PLAN_SECTION = "7.3 Cover points"
+
+
+def planned_covers():
+    """Name and module of every row of the cover point table of the plan."""
+    with open(os.path.join(ROOT, PLAN)) as handle:
+        text = handle.read().splitlines()
+    if PLAN_SECTION not in text:
+        raise ParseError(f"{PLAN}: no section '{PLAN_SECTION}'")
+    rules = 0
+    names = {}
+    for number, line in enumerate(text[text.index(PLAN_SECTION):], text.index(PLAN_SECTION) + 1):
+        if re.fullmatch(r"=+( +=+)+", line):
+            rules += 1
+            if rules == 3:
+                break
+            continue
+        if rules != 2 or not line.strip() or line[0] == " ":
+            continue
+        fields = line.split()
+        if len(fields) < 3 or not re.fullmatch(r"\w+", fields[0]) or not re.fullmatch(r"\w+", fields[1]):
+            raise ParseError(f"{PLAN}:{number}: not a cover point row: {line}")
+        names[fields[0]] = fields[1]
+    if rules != 3 or not names:
+        raise ParseError(f"{PLAN}: cover point table of section {PLAN_SECTION} not found whole")
+    return names
+
+
+# =============================================================================
 # Report
 # =============================================================================
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def measure(points, files, excluded, report_rows):
+def measure(points, files, excluded, report_rows, sources):
     """Per-file line and branch counts, with exclusions applied."""
     table = {}
     for name in files:
@@ -205,9 +254,13 @@ def measure(points, files, excluded, report_rows):
         for (path, _line, _column, kind_type, kind), point in points.items():
             if path != name or kind_type == "user":
                 continue
+            arm = excluded_arm(report_rows, sources, name, _line, kind)
+            if arm:
+                arm["used"] += 1
+                continue
             kept = point["lines"] - excluded.get(name, set())
             for row in report_rows:
-                if row["kind"] != "cover" and row["file"] == name and row["lines"] & point["lines"]:
+                if row["kind"] not in ("cover", "arm") and row["file"] == name and row["lines"] & point["lines"]:
                     row["used"] += 1
             if not kept:
                 continue
@@ -245,6 +298,7 @@ def main():
         checkers = [name for name in file_list("rtl/etn_sva.f")]
         rows = read_exclusions(args.exclusions)
         declared = declared_covers()
+        planned = planned_covers()
     except (OSError, ParseError, re.error) as error:
         print(f"report.py: {error}")
         return 1
@@ -257,10 +311,10 @@ def main():
     failures = []
 
     # Lines and branches
-    shipped_table = measure(points, shipped, excluded, rows)
+    shipped_table = measure(points, shipped, excluded, rows, sources)
     totals = print_table("Shipped RTL (rtl/etn_top.f)", shipped_table)
     print()
-    print_table("Bound checkers (rtl/etn_sva.f), reported apart", measure(points, checkers, excluded, rows))
+    print_table("Bound checkers (rtl/etn_sva.f), reported apart", measure(points, checkers, excluded, rows, sources))
     lh, lt, bh, bt = totals
     if percent(lh, lt) < args.target:
         failures.append(f"shipped lines {percent(lh, lt):.1f} % below {args.target:.0f} %")
@@ -304,6 +358,13 @@ def main():
         print(f"  {name:28} {hits.get(name, 0):10}  {state}")
     for name in sorted(found - set(declared)):
         failures.append(f"cover point {name} in the data but in no cover module")
+    for name, module in sorted(planned.items()):
+        if name not in declared:
+            failures.append(f"cover point {name} of the test plan is in no cover module")
+        elif os.path.basename(declared[name]) != module + ".sv":
+            failures.append(f"cover point {name} is in {declared[name]}, the test plan gives {module}")
+    for name in sorted(set(declared) - set(planned)):
+        failures.append(f"cover point {name} of {declared[name]} is not in the test plan")
 
     for row in rows:
         if row["kind"] == "cover" and row["name"] in hits and hits[row["name"]]:
