@@ -310,8 +310,7 @@ failing case, and the plan was changed as stated.
        (the load sequence with RUN cleared, three times, every crossing after
        the RUN write on the new bank) and ``meetings_f16`` (RUN set and
        cleared in the commit cycle, an activation in an orbit boundary
-       cycle), a known issue for its first loader AR while these checks
-       pass. Unit testbench ``bank_control``, scenarios A and C. Cover
+       cycle). Unit testbench ``bank_control``, scenarios A and C. Cover
        points ``activation_locked``, ``meet_activation_orbit`` and
        ``meet_run_commit``.
    * - L-3
@@ -329,9 +328,8 @@ failing case, and the plan was changed as stated.
        SWAP with LOAD on a first load and on a shadow load with VALID read
        from w + 1, SWAP in the commit cycle, from t + 3 and in the
        activation cycle) and ``shadow_slverr_f16`` (NO_SHADOW after a failed
-       shadow load). ``load_after_swap`` and ``load_after_swap_f16``, known
-       issues for their first loader AR, refuse a SWAP in the wait
-       (LOAD_BUSY). ``make formal``, ``bank`` task ``control``
+       shadow load). ``load_after_swap`` and ``load_after_swap_f16`` refuse
+       a SWAP in the wait (LOAD_BUSY). ``make formal``, ``bank`` task ``control``
        (``f_pending_shadow``, ``f_write_owner``, ``f_write_target``) and task
        ``reach`` (``r_swap_refused``). Unit testbench ``bank_control``,
        scenarios A and B. Cover points ``swap_with_load``,
@@ -352,8 +350,7 @@ failing case, and the plan was changed as stated.
        read) and ``meetings_f16`` (LOAD refused in the boundary cycle, and
        loads from t + 3 and in the activation cycle that wait with MODEL_OK
        clear), and ``load_after_swap`` and ``load_after_swap_f16`` (MODEL_OK
-       clear and LOAD_WAIT set from w + 1 to s). The last three are known
-       issues for their first loader AR while these checks pass. Cover
+       clear and LOAD_WAIT set from w + 1 to s). Cover
        points ``load_swap``, ``load_wait``, ``meet_load_boundary`` and
        ``meet_load_activating``.
    * - L-5
@@ -365,8 +362,11 @@ failing case, and the plan was changed as stated.
      - Both banks of each cut table share one RAM of twice the depth,
        written from a queue in the lanes' free read cycles. Node levels
        whose doubled table fits a register-file macro use one 1R1W macro
-       with the bank as the top address bit. Only the deeper node levels
-       and the leaf table have a RAM per bank and a select.
+       with the bank as the top address bit, and a level whose table of
+       one bank fits one uses a 1R1W macro per bank. Only the deeper node
+       levels and the leaf table have a one-port RAM per bank and a select
+       after the RAMs, written as an AND-OR with a registered one-hot
+       select.
      - ``make synth`` (cells of the default build). ``make formal``,
        ``bank`` task ``cut`` (``f_cut_owner``, ``f_cut_target``) and task
        ``reach`` (``r_cut_write``, ``r_head_waits``). Top-level runs

@@ -120,9 +120,7 @@ is placed from the acceptance lag of a write on the idle port, measured at
 the start of the run, and a case whose trailer beat or ABORT does not land in
 the planned cycle fails as not exercised. The other load runs accept a
 commit 1 to 4 cycles after the trailer beat, and only abort_commit_f16 holds
-the block to the exact cycle. abort_commit_f16 is a known issue in
-dv/tests/tests.txt while the block takes the trailer beat one cycle later
-than sections 9.1 and 9.2 give.
+the block to the exact cycle.
 
 4. Score check
 ==============
@@ -723,11 +721,6 @@ first did each kind of action. At F64_E16_D6_C4 a load takes about 750
 crossings, and with seed 11 the last kind first occurs at crossing 15,533
 (``make test SEED=11``), so the run keeps its 20,000 crossings in the test
 list.
-
-load_after_swap (at both builds) and meetings_f16 are known issues in
-dv/tests/tests.txt while the block shows the first loader AR in cycle s + 2,
-one cycle later than sections 9.1 and 12.2 give. Every other check of these
-runs passes.
 
 8.3 Cover points
 ----------------
