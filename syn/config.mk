@@ -91,7 +91,11 @@ ETN_CORE_SIDE_engine   = 220
 ETN_CORE_SIDE_binning  = 340
 ETN_CORE_SIDE_event_in = 90
 ETN_CORE_SIDE_playback = 110
-ETN_CORE_SIDE_bin_lane = 120
+
+# With two model banks the lane's last cut RAM holds 1,024 words and maps to
+# the 2048x39 macro, 166.6 um tall, which needs 177 um of core with its halos
+ETN_CORE_SIDE_bin_lane = 200
+
 ETN_CORE_SIDE := $(ETN_CORE_SIDE_$(ETN_UNIT))
 ifneq ($(ETN_CORE_SIDE),)
 export CORE_UTILIZATION =
