@@ -112,7 +112,7 @@ module etn_m01_reduce_miter
   always_comb begin
     assert (score_original.valid == score_mutant.valid);
     assert (score_original.tag == score_mutant.tag);
-    assert (!score_original.valid || score_original.scores == score_mutant.scores);
+    assert (score_original.scores == score_mutant.scores);
   end
 
   // ---------------------------------------------------------------------------
@@ -188,10 +188,10 @@ module etn_m01_reduce_miter
   // ---------------------------------------------------------------------------
   // Invariants for the induction step
   // ---------------------------------------------------------------------------
-  // Every register outside the accumulators has the same next state in both
-  // copies. An accumulator may differ only until the slot 0 update that
-  // follows the first valid stage, which restarts every class from the base
-  // of its bank.
+  // Every register has the same state in both copies, because the fault
+  // reaches only the next score valid. The two slot valids of the last stage
+  // differ only in the cycle in which the first valid stage reaches the stage
+  // before the last, and the last stage then holds an idle slot 0.
   always_comb begin
     assert (u_original.pipe_valid == u_mutant.pipe_valid);
     assert (u_original.pipe_last == u_mutant.pipe_last);
@@ -232,8 +232,7 @@ module etn_m01_reduce_miter
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_check
     always_comb begin
-      assert (u_original.g_class[c].g_used.acc == u_mutant.g_class[c].g_used.acc
-          || !u_original.pipe_valid[Stages-1] || any_first[Stages-1]);
+      assert (u_original.g_class[c].g_used.acc == u_mutant.g_class[c].g_used.acc);
     end
   end
 
@@ -255,24 +254,24 @@ module etn_m01_reduce_miter
       end
     end
   end
+
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
-  // split is a formal initial value and marks a trace in which the two
-  // accumulators of class 0 came apart while running
-  logic acc_differ;
-  logic last_differ;
+  // split is a formal initial value and marks a trace in which the slot valid
+  // of the last stage, the line of the fault, differed between the two copies
+  // after reset
+  logic valid_differ;
   logic split = 1'b0;
 
-  assign acc_differ = (u_original.g_class[0].g_used.acc != u_mutant.g_class[0].g_used.acc);
+  assign valid_differ = (u_original.sum_valid != u_mutant.sum_valid);
 
   always_ff @(posedge clk) begin
-    last_differ <= acc_differ;
-    if (!first && last_rst_n && acc_differ && !last_differ) split <= 1'b1;
+    if (!first && last_rst_n && valid_differ) split <= 1'b1;
   end
 
   always_comb begin
-    cover (split);
+    cover (!first && last_rst_n && valid_differ);
     cover (split && score_original.valid);
   end
 
