@@ -8,7 +8,9 @@ per class, decides, and releases a 128-bit trigger word exactly 9 crossings
 (90 cycles) after the event arrived. A model image is loaded over AXI4 with a
 CRC-32 check. A spy captures features and trigger words into circular frame
 stores in host memory, and playback feeds stored events back into the input at
-crossing cadence. Software sees AXI4-Lite registers. The interface
+crossing cadence. Two model banks let a new model be loaded while the other
+one triggers, and it is swapped in at an orbit boundary, so every orbit is
+evaluated by one model. Software sees AXI4-Lite registers. The interface
 specification is doc/interface.rst.
 
 ```
@@ -37,8 +39,8 @@ specification is doc/interface.rst.
 | `make elab` | Yosys (read_slang) elaboration: no latch, loop, undriven or multiply driven net |
 | `make test SEED=11` | tool self-test, unit testbenches and top-level harness runs from coverage builds with assertions on, onnxruntime check |
 | `make coverage` | line, branch and cover-point coverage over the test list and unit testbenches, read from the counts of the last `make test` when its seed and sources match, else from new instrumented runs |
-| `make formal` | SymbiYosys proofs of latency, tree path, AXI4 port, playback buffer and spy frames |
-| `make mutants` | planted-fault runs against their tests, and the proof of the one proved equivalent (m01) |
+| `make formal` | SymbiYosys proofs of latency, tree path, AXI4 port, playback buffer, spy frames and model bank ownership |
+| `make mutants` | planted-fault runs against their tests, and the proofs of those proved equivalent (m01, m46) |
 | `make sweep` | random top-level runs over many seeds at their own build and at F16_E4_D4_C1, outside CI |
 | `make synth` | OpenROAD flow synthesis of the default build on ASAP7, cells per unit and setup timing |
 | `make pnr` | OpenROAD flow layout of the default build unit by unit (`UNIT=name` for one), routing, DRC and timing at both corners |
@@ -90,6 +92,15 @@ The following features are built and run in the top-level tests:
   playback is enabled), 16 reads outstanding in all, ID routing, spy write
   channels
 - AXI4-Lite registers with error counters, rate counters and interrupts
+- two model banks (interface specification, section 12). A load writes the
+  shadow bank while the active bank triggers, after the last crossing that
+  read the shadow has passed its threshold compare. A committed load is
+  activated at the next crossing boundary when RUN is clear or no valid bank
+  is active, and otherwise waits for a SWAP, which takes effect at the orbit
+  boundary given by SWAP_ORBIT. Refusals and cancellations leave their cause
+  in STATUS, and each trigger word and spy record carries the bank of its
+  crossing. The cut tables of both banks share one RAM of twice the depth,
+  written from a queue of 32 rows in the lanes' free read cycles.
 - builds from FEATURES 16 to 64, ENGINES 4 to 16, DEPTH 4 to 8 and CLASSES 1
   to 4
 
@@ -112,13 +123,18 @@ measured it.
 | Score error against onnxruntime | at most 80 LSB per class | 10.1 LSB worst class, 1.2 to 1.6 LSB mean | `make test SEED=11` (ort_check on 20,000 crossings) |
 | Error counters and INPUT_ERR and ORBIT_ERR at their counting cycle | every read exact | 13,547 counter reads and 17,529 IRQ_STATUS reads compared exactly in the 152 runs | `make test SEED=11` |
 | Decision agreement | at least 99.5 % | 100 %, no disagreement | `make test SEED=11` |
-| Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,092 of 1,092 (100.0 %), branches 585 of 585 (100.0 %), no exclusion beyond constant functions; checkers apart 386 of 386 lines, 177 of 177 branches | `make coverage` |
-| Cover points of the test plan | every point hit | 43 of 43 hit | `make coverage` |
+| Swap between two models that disagree, crossings in flight in every stage | every word scored by the model of its own bank, the first crossing of the new orbit on the new bank | every word right at F64_E16_D6_C4, F16_E4_D4_C1, F32_E5_D5_C2 and F64_E16_D8_C4 | `make test SEED=11` (swap, swap_f16, swap_f32, swap_d8) |
+| Load of the shadow bank at full trigger rate with a full-mode spy | no word wrong or masked, no crossing lost | none, load in 7,501 cycles against 3,572 with no crossing in flight (F64_E16_D6_C4) and in 636 cycles (F16_E4_D4_C1) | `make test SEED=11` (shadow_load, shadow_load_f16) |
+| LOAD one cycle after a swap, read latency 1 | no write into a bank a crossing in flight is tagged with | none (bound checker), wait of 41 cycles (F64_E16_D6_C4) and 37 cycles (F16_E4_D4_C1), first read in cycle s + 1 | `make test SEED=11` (load_after_swap, load_after_swap_f16) |
+| Refusals, cancellations and one-cycle meetings of the bank control | every one at its cycle | every case of sections 12.5 and 12.6 that can occur | `make test SEED=11` (refusals_f16, meetings_f16, first_load_f16, reload_run_clear_f16, shadow_slverr_f16, play_swap_f16) |
+| Random loads, aborts and swaps | every word right | 100 of 100 runs (50 seeds at F64_E16_D6_C4 and F16_E4_D4_C1, 20,000 crossings each) on the RTL of commit 45d59ff, before the loader's read timing fix and the area changes | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
+| Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,211 of 1,211 (100.0 %), branches 649 of 649 (100.0 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; checkers apart 477 of 477 lines, 216 of 216 branches | `make coverage` |
+| Cover points of the test plan | every point hit | 66 of 66 hit | `make coverage` |
 | Formal proofs | every proof passes | 26 of 26 pass: 16 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 6 cover tasks, 969 s | `make formal` |
-| Planted faults | every row caught or proved equivalent | 34 rows: 31 caught, 1 proved equivalent (m01), 2 waived by argument (m10, m11) | `make mutants` |
+| Planted faults | every row caught or proved equivalent | 43 rows (one retired): 38 caught, 2 proved equivalent (m01, m46), 2 waived by argument (m10, m11), 1 known survivor (m42) | `make mutants` |
 | CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 1,237 s wall (20.6 minutes), 7,373 CPU-s (123 CPU-minutes), with layouts running beside it | `bash .ci/run` |
-| Standard cells outside RAM macros, default build | at most 60,000 | 58,682, 208 RAM macros | `make synth` |
-| Worst setup slack at 400 MHz, slow corner | 0 ps or more | +478 ps before placement, no wire parasitics, 0 failing of 12,676 endpoints | `make synth` |
+| Standard cells outside RAM macros, default build | at most 60,000 | 59,854 with two model banks (58,682 with one), 292 RAM macros | `make synth` |
+| Worst setup slack at 400 MHz, slow corner | 0 ps or more | +423 ps before placement, no wire parasitics, 0 failing of 15,510 endpoints | `make synth` |
 | Gate-level run of F16_E4_D4_C1, synthesized netlist | every word right | 419 words, 0 failures | `make gate` |
 | Reset from X, F16_E4_D4_C1 netlist in Icarus | every control output known | 1,190 checks passed in 82 cycles | `make gate` |
 | Layout of the default build unit by unit | every unit routed, no DRC, no negative slack at WC and BC | 12 of 12 units pass, binning laid out as one lane, the whole binning unit not finished (see Layout) | `make pnr` |
@@ -146,19 +162,27 @@ following table.
 
 | Unit | Cells | Sequential | RAM macros |
 |---|---|---|---|
-| etn_event_in | 1,116 | 134 | 3 |
-| etn_binning | 5,129 | 1,020 | 64 |
-| etn_bin_bank | 5,352 | 1,476 | 0 |
-| engines (16) | 26,777 | 496 | 128 |
-| etn_score_reduce | 2,904 | 461 | 0 |
-| etn_decision | 1,600 | 408 | 0 |
-| etn_latency_seq | 562 | 498 | 0 |
-| etn_model_loader | 3,331 | 469 | 0 |
-| etn_spy | 4,473 | 467 | 9 |
-| etn_playback | 1,771 | 358 | 4 |
+| etn_event_in | 1,433 | 188 | 3 |
+| etn_binning | 4,744 | 1,038 | 68 |
+| etn_bin_bank | 5,377 | 1,480 | 0 |
+| engines (16) | 27,568 | 624 | 208 |
+| etn_score_reduce | 2,129 | 397 | 0 |
+| etn_decision | 1,663 | 490 | 0 |
+| etn_latency_seq | 565 | 502 | 0 |
+| etn_model_loader | 4,051 | 495 | 0 |
+| etn_spy | 4,542 | 467 | 9 |
+| etn_playback | 1,884 | 358 | 4 |
 | etn_axi_port | 1,315 | 218 | 0 |
-| etn_regs | 4,352 | 1,102 | 0 |
-| total | 58,682 | 7,107 | 208 |
+| etn_regs | 4,583 | 1,142 | 0 |
+| total | 59,854 | 7,399 | 292 |
+
+As first written, the second model bank took the build from 58,682 to 63,578
+cells. The bank select after the per-bank RAMs as an AND-OR with a registered
+one-hot select, a register file per bank for level 3, a shared adder for the
+class accumulators, a shared bank and beat select of the cut RAM addresses
+and a narrower swap compare brought it to 59,854. Units whose RTL did not
+change moved by up to about 150 cells between synthesis runs, so the margin
+of 146 cells is within that spread.
 
 `make sweep SEEDS=1-50 SWEEP_BUILDS='own F16_E4_D4_C1'` ran every random
 line of the test list (the 66 lines whose model, events or memory timing
@@ -234,7 +258,7 @@ after global routing, are given in the following table.
 
 A unit's interface ports become flat ports in synthesis (`csr.run` becomes
 `csr_run`). Units with RAM macros get a fixed core (engine 220 um, event
-input 90 um, playback 110 um, lane 120 um), the bin banks a core sized by
+input 90 um, playback 110 um, lane 200 um, 120 um before the second model bank), the bin banks a core sized by
 their 2,688 bin outputs, and the rest a core at 30 % utilization. The target
 passes a macro halo of 5 um to the flow, because with the 2 um halo of the
 config the power grid cannot reach the slivers of rows left between macros.
@@ -262,15 +286,21 @@ placement with at least 140 ps to spare.
 | AXI4 port: spy W beat to the W pins, WREADY to the spy | spy 1,000, port 250, pins 1,250; pins 1,250, port 200, spy 1,050 |
 | spy: AWREADY of the port's address queue to the spy's AWVALID | port 500, spy 500, port 1,500 |
 | event input: orbit pin or ORBIT_LEN to the BX and orbit counts read by the registers | pins 1,250 or registers 500, event input 500 or 1,250, registers 750 |
-| event input: playback source select to the line take, orbit pin to the frame start | playback 700, event input 850, playback 950; pins 1,250, event input 250, playback 300, registers 700 |
+| event input: playback source select to the line take, orbit pin to the frame start | playback 700, event input 850, playback 950; pins 1,250, event input 300, playback 250, registers 700 |
+| event input: orbit pin, ORBIT_LEN or the loader's bank valid flags to the banks being read, which the loader uses in the same cycle | pins 1,250, registers 500 or loader 1,250, event input 415, 1,165 or 415, loader 835 |
 | playback: enable and frame settings to the busy and source flags | registers 500, playback 800, registers 1,200 |
-| registers: AXI4-Lite write to the LOAD, ABORT and PRESCALE pulses, model loader: ABORT to the load-done and load-error pulses | pins 1,250, registers 500, loader 250, registers 500 |
+| registers: AXI4-Lite write to the LOAD and ABORT pulses, model loader: LOAD and ABORT to its registers, ABORT to the load-done, load-error and commit pulses | pins 1,250, registers 450, loader 800 to its registers or 300, registers or event input 500 |
+| registers: AXI4-Lite write to the ABORT, SWAP and SWAP-with-LOAD strobes of the event input | pins 1,250, registers 450 or 500, event input 800 or 750 |
+| registers: AXI4-Lite write to the PRESCALE pulses | pins 1,250, registers 500, decision 750 |
 
-The layouts below were made by `make pnr` from the synthesized RTL of this
-version (unchanged since commit d3ce72a) and the config and SDC of commit
-b2a1397 (since then changed only in the settings of the whole binning unit),
-with `PNR_CORES` of 2 to 4 and up to ten units side by side on one 8-core
-machine, so the run times are long. Core area is the cell area
+The layouts of the following table were made by `make pnr` from the RTL of
+the version before the second model bank (commit c93deca, RTL unchanged since
+commit d3ce72a) and the config and SDC of commit b2a1397, with `PNR_CORES` of
+2 to 4 and up to ten units side by side on one 8-core machine, so the run
+times are long. Of these units, the spy and the AXI4 port are unchanged in
+this version, playback is unchanged but for a budget of its `play_start`
+input (1,500 ps in that layout, 1,550 ps now), and every other unit has
+changed (see Layout with two model banks). Core area is the cell area
 over the utilization that the flow reports. Slack is in ps after clock tree
 synthesis with extracted parasitics, and the insertion delay and skew are
 those of the core clock at its rising edge against the SDC's figure of
@@ -300,6 +330,28 @@ the level-2 node RAM (fakeram_64x20) and runs through the level-2 bin select
 and the compare to `addr_in[0]` of the level-3 node RAM (fakeram7_128x64),
 arriving at 1,560.7 ps with +1,100.8 ps of slack.
 
+### Layout with two model banks
+
+The layouts of the following table were made by `make pnr` from the RTL and
+SDC of this version, with the same columns as above.
+
+| Unit | Cells | Macros | Core um2 | WC setup | WC hold | BC setup | BC hold | Hold buffers | Clock insertion, skew (ps) | Minutes | make pnr |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| etn_decision | 2006 | 0 | 961 | +391.1 | +85.4 | +493.2 | +43.4 | 0 | 95 to 216, 121 | 42 | PASS |
+| etn_latency_seq | 887 | 0 | 628 | +875.1 | +59.1 | +954.0 | +32.5 | 0 | 102 to 228, 126 | 21 | PASS |
+
+The other changed units have no layout at the RTL of this version yet, for
+the reasons below.
+
+| Unit | State |
+|---|---|
+| etn_engine | The macro placer left one of its 13 macros off the power grid (PDN-0233), as in the whole binning unit. A fixed macro placement on the strap slots is being prepared. |
+| etn_event_in | The layout of the first RTL with two banks failed setup by 310.2 ps at WC and 147.0 ps at BC on the path from the `orbit` pin to `model_bank_reading`, a path through the unit that the SDC did not yet budget. The budgets above now give that chain one period, with 155 ps of slack before placement. Not yet laid out again. |
+| etn_bin_lane | Two layouts of the first RTL with two banks on a 200 um core were stopped by the machine running out of memory in detailed routing, and the lane's RTL has changed since. Not yet laid out again. |
+| etn_bin_bank, etn_score_reduce, etn_model_loader | In detailed routing when this version was closed. |
+| etn_regs | Its layout was stopped when the budgets of its SWAP, LOAD and ABORT strobes changed. Not yet laid out again. |
+| etn_playback | Unchanged RTL, not laid out again with its new `play_start` budget. |
+
 `make gate` runs the flow's synthesis of the reduced build F16_E4_D4_C1 in
 its own folder, then two checks on the netlist. The first is etna_sim, built by
 Verilator on the netlist, on a model trained for the reduced build and 400
@@ -325,9 +377,34 @@ target, and `GATE_STAGE=synth` takes the synthesized netlists instead.
 
 ## Known issues
 
-This version is not release 1.0. All 12 units pass `make pnr`, but the
-whole binning unit has no finished layout after two attempts with its fixed
-macro placement. Each line gives an open item and its reason.
+This version is not release 1.0 or 1.1. Before the second model bank all
+12 units passed `make pnr`, but the whole binning unit has no finished
+layout after two attempts with its fixed macro placement. With the second
+model bank, only 2 of the 9 units whose RTL changed have been laid out again (see
+Layout with two model banks). Each line gives an open item and its reason.
+
+- Seven units changed by the second model bank, and playback with its new
+  budget, have no passing layout at the RTL and SDC of this version, and `make gate` and `make gate-units` have not been
+  run on the new netlists. The layout of the engine needs a fixed macro
+  placement (PDN-0233), and the first layout of the event input showed an
+  unbudgeted path, now budgeted.
+- syn/binning_macros.tcl places the RAMs of the whole binning unit for one
+  model bank. With two banks the last cut RAM of each lane is the 166.6 um
+  tall 2048x39 macro, so `make pnr UNIT=binning` needs a new placement.
+- The check of the loader bound beside playback counts a playback read only
+  in cycles in which a loader read may go. Because the specification does not
+  give the phase of the lanes' cut reads, the room of the cut queue is taken
+  at its slowest, so the bound is checked loosely for loader reads that carry
+  cut rows and exactly for the reads after them.
+- The TARGET cause of a swap cancelled at its boundary cannot be reached
+  through the registers (interface specification, section 12.4), and the
+  bank proof rules it out. Its branch is excluded from coverage with that
+  reason.
+- Planted fault m42 (the reset value of the loader's target bank) survives
+  every test and is listed as known. Its unit proof fails at the first cycle
+  after reset, because the value shows on the loader's bank outputs until the
+  first LOAD, and that every reader takes them only with a write or a commit
+  was checked by reading the RTL, not proved.
 
 - The whole binning unit is not laid out. With syn/binning_macros.tcl every
   macro is on the power grid, but detailed routing needed more than the
@@ -378,7 +455,8 @@ macro placement. Each line gives an open item and its reason.
 - The reset-from-X check of the unit netlists runs without delays, and
   `etn_engine` and `etn_bin_lane` have no control output to check.
 - m10 and m11 are waived as equivalent by a written argument, because the eqy
-  run did not complete.
+  run did not complete. The argument was read again against the loader of
+  this version.
 - Only small rate windows have been simulated, not the 40,000,000-word
   default.
 - A MODEL_LINE of 16 bytes gives one-beat bursts, and a load then runs about
