@@ -107,3 +107,9 @@ endif
 ifeq ($(ETN_UNIT),binning)
 export MACRO_PLACEMENT_TCL = $(ETN_ROOT)/syn/binning_macros.tcl
 endif
+
+# The 13 node and leaf RAMs of the engine are placed on the strap pitch by a
+# script as well, in level order along the read path
+ifeq ($(ETN_UNIT),engine)
+export MACRO_PLACEMENT_TCL = $(ETN_ROOT)/syn/engine_macros.tcl
+endif
