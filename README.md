@@ -338,6 +338,7 @@ SDC of this version, with the same columns as above.
 | Unit | Cells | Macros | Core um2 | WC setup | WC hold | BC setup | BC hold | Hold buffers | Clock insertion, skew (ps) | Minutes | make pnr |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | etn_decision | 2006 | 0 | 961 | +391.1 | +85.4 | +493.2 | +43.4 | 0 | 95 to 216, 121 | 42 | PASS |
+| etn_score_reduce | 2587 | 0 | 1166 | +192.2 | +64.7 | +665.1 | +32.0 | 0 | 78 to 178, 101 | 56 | PASS |
 | etn_latency_seq | 887 | 0 | 628 | +875.1 | +59.1 | +954.0 | +32.5 | 0 | 102 to 228, 126 | 21 | PASS |
 
 The other changed units have no layout at the RTL of this version yet, for
@@ -345,10 +346,11 @@ the reasons below.
 
 | Unit | State |
 |---|---|
-| etn_engine | The macro placer left one of its 13 macros off the power grid (PDN-0233), as in the whole binning unit. A fixed macro placement on the strap slots is being prepared. |
-| etn_event_in | The layout of the first RTL with two banks failed setup by 310.2 ps at WC and 147.0 ps at BC on the path from the `orbit` pin to `model_bank_reading`, a path through the unit that the SDC did not yet budget. The budgets above now give that chain one period, with 155 ps of slack before placement. Not yet laid out again. |
+| etn_engine | The macro placer left one of its 13 macros off the power grid (PDN-0233), as in the whole binning unit. syn/engine_macros.tcl now places the 13 macros on the strap slots, and the floorplan then passes the PDN step with every macro on the grid. The layout with that placement was stopped in global placement for lack of time. |
+| etn_event_in | The layout of the first RTL with two banks failed setup by 310.2 ps at WC and 147.0 ps at BC on the path from the `orbit` pin to `model_bank_reading`, a path through the unit that the SDC did not yet budget. The budgets above now give that chain one period, with 155 ps of slack before placement. The layout with those budgets was stopped in placement for lack of time. |
 | etn_bin_lane | Two layouts of the first RTL with two banks on a 200 um core were stopped by the machine running out of memory in detailed routing, and the lane's RTL has changed since. Not yet laid out again. |
-| etn_bin_bank, etn_score_reduce, etn_model_loader | In detailed routing when this version was closed. |
+| etn_bin_bank | Its layout (RTL unchanged since) was stopped in the second iteration of detailed routing, after 138 minutes, when the machine ran out of memory. |
+| etn_model_loader | In detailed routing when this version was closed. |
 | etn_regs | Its layout was stopped when the budgets of its SWAP, LOAD and ABORT strobes changed. Not yet laid out again. |
 | etn_playback | Unchanged RTL, not laid out again with its new `play_start` budget. |
 
@@ -380,14 +382,20 @@ target, and `GATE_STAGE=synth` takes the synthesized netlists instead.
 This version is not release 1.0 or 1.1. Before the second model bank all
 12 units passed `make pnr`, but the whole binning unit has no finished
 layout after two attempts with its fixed macro placement. With the second
-model bank, only 2 of the 9 units whose RTL changed have been laid out again (see
+model bank, only 3 of the 9 units whose RTL changed have been laid out again (see
 Layout with two model banks). Each line gives an open item and its reason.
 
-- Seven units changed by the second model bank, and playback with its new
+- Six units changed by the second model bank, and playback with its new
   budget, have no passing layout at the RTL and SDC of this version, and `make gate` and `make gate-units` have not been
-  run on the new netlists. The layout of the engine needs a fixed macro
-  placement (PDN-0233), and the first layout of the event input showed an
-  unbudgeted path, now budgeted.
+  run on the new netlists. The engine's fixed macro placement
+  (syn/engine_macros.tcl) has been taken only through the power grid step,
+  and the first layout of the event input showed an unbudgeted path, now
+  budgeted. Layouts, tests and synthesis shared one machine of 24 GB, and
+  three detailed routes were stopped when it ran out of memory.
+- The 50-seed sweep of bank_random ran on the RTL of commit 45d59ff, before
+  the loader's first read was moved to cycle s + 1 and before the area
+  changes. A sweep of this version's RTL was stopped for lack of time, and
+  bank_random runs at this RTL only with seed 11 in `make test`.
 - syn/binning_macros.tcl places the RAMs of the whole binning unit for one
   model bank. With two banks the last cut RAM of each lane is the 166.6 um
   tall 2048x39 macro, so `make pnr UNIT=binning` needs a new placement.
