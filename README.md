@@ -130,7 +130,7 @@ measured it.
 | Random loads, aborts and swaps | every word right | 100 of 100 runs (50 seeds at F64_E16_D6_C4 and F16_E4_D4_C1, 20,000 crossings each) on the RTL of commit 45d59ff, before the loader's read timing fix and the area changes | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
 | Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,211 of 1,211 (100.0 %), branches 649 of 649 (100.0 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; checkers apart 477 of 477 lines, 216 of 216 branches | `make coverage` |
 | Cover points of the test plan | every point hit | 66 of 66 hit | `make coverage` |
-| Formal proofs | every proof passes | 26 of 26 pass: 16 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 6 cover tasks, 969 s | `make formal` |
+| Formal proofs | every proof passes | 29 of 29 pass: 18 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 7 cover tasks, 2,468 s on a machine loaded with layouts | `make formal` |
 | Planted faults | every row caught or proved equivalent | 43 rows (one retired): 38 caught, 2 proved equivalent (m01, m46), 2 waived by argument (m10, m11), 1 known survivor (m42) | `make mutants` |
 | CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 1,237 s wall (20.6 minutes), 7,373 CPU-s (123 CPU-minutes), with layouts running beside it | `bash .ci/run` |
 | Standard cells outside RAM macros, default build | at most 60,000 | 59,854 with two model banks (58,682 with one), 292 RAM macros | `make synth` |
@@ -340,6 +340,7 @@ SDC of this version, with the same columns as above.
 | etn_decision | 2006 | 0 | 961 | +391.1 | +85.4 | +493.2 | +43.4 | 0 | 95 to 216, 121 | 42 | PASS |
 | etn_score_reduce | 2587 | 0 | 1166 | +192.2 | +64.7 | +665.1 | +32.0 | 0 | 78 to 178, 101 | 56 | PASS |
 | etn_latency_seq | 887 | 0 | 628 | +875.1 | +59.1 | +954.0 | +32.5 | 0 | 102 to 228, 126 | 21 | PASS |
+| etn_model_loader | 4443 | 0 | 2015 | +36.9 | +45.3 | +228.7 | +19.7 | 13 | 86 to 219, 134 | 63 | PASS |
 
 The other changed units have no layout at the RTL of this version yet, for
 the reasons below.
@@ -348,9 +349,8 @@ the reasons below.
 |---|---|
 | etn_engine | The macro placer left one of its 13 macros off the power grid (PDN-0233), as in the whole binning unit. syn/engine_macros.tcl now places the 13 macros on the strap slots, and the floorplan then passes the PDN step with every macro on the grid. The layout with that placement was stopped in global placement for lack of time. |
 | etn_event_in | The layout of the first RTL with two banks failed setup by 310.2 ps at WC and 147.0 ps at BC on the path from the `orbit` pin to `model_bank_reading`, a path through the unit that the SDC did not yet budget. The budgets above now give that chain one period, with 155 ps of slack before placement. The layout with those budgets was stopped in placement for lack of time. |
-| etn_bin_lane | Two layouts of the first RTL with two banks on a 200 um core were stopped by the machine running out of memory in detailed routing, and the lane's RTL has changed since. Not yet laid out again. |
-| etn_bin_bank | Its layout (RTL unchanged since) was stopped in the second iteration of detailed routing, after 138 minutes, when the machine ran out of memory. |
-| etn_model_loader | In detailed routing when this version was closed. |
+| etn_bin_lane | Two layouts of the first RTL with two banks on a 200 um core were stopped in detailed routing, the first when the machine ran out of memory and the second because the lane's RTL had changed. Not yet laid out again. |
+| etn_bin_bank | Its layout, of the RTL of this version, was stopped in the second iteration of detailed routing after 138 minutes, when the machine ran out of memory. |
 | etn_regs | Its layout was stopped when the budgets of its SWAP, LOAD and ABORT strobes changed. Not yet laid out again. |
 | etn_playback | Unchanged RTL, not laid out again with its new `play_start` budget. |
 
@@ -382,10 +382,10 @@ target, and `GATE_STAGE=synth` takes the synthesized netlists instead.
 This version is not release 1.0 or 1.1. Before the second model bank all
 12 units passed `make pnr`, but the whole binning unit has no finished
 layout after two attempts with its fixed macro placement. With the second
-model bank, only 3 of the 9 units whose RTL changed have been laid out again (see
+model bank, only 4 of the 9 units whose RTL changed have been laid out again (see
 Layout with two model banks). Each line gives an open item and its reason.
 
-- Six units changed by the second model bank, and playback with its new
+- Five units changed by the second model bank, and playback with its new
   budget, have no passing layout at the RTL and SDC of this version, and `make gate` and `make gate-units` have not been
   run on the new netlists. The engine's fixed macro placement
   (syn/engine_macros.tcl) has been taken only through the power grid step,
