@@ -111,28 +111,28 @@ measured it.
 
 | Figure | Target | Measured | Command |
 |---|---|---|---|
-| Latency of every word, every test | exactly 90 cycles | 90 to 90 cycles in all 152 runs | `make test SEED=11` |
+| Latency of every word, every test | exactly 90 cycles | 90 to 90 cycles in all 168 runs | `make test SEED=11` |
 | Events accepted | one every crossing | one word per crossing in every run, spy and playback runs included | `make test SEED=11` |
 | Full spy capture, responses at 400 ns | no truncated or skipped frame | none in 124 frames (15 rings of 8), 9.12 write beats per crossing, also with AWREADY waiting for WVALID or for WLAST and with WREADY waiting for the AW | `make test SEED=11` (spy_full_rate, spy_wfirst, spy_wlast, spy_afirst) |
 | Playback, contiguous lines at 400 ns | no lost crossing | 0 playmiss | `make test SEED=11` (play_contig) |
 | Playback, strided lines at 375 ns, no line across 4 KB | no lost crossing | 0 playmiss | `make test SEED=11` (play_strided) |
-| Model load beside contiguous playback at 400 ns | no lost crossing | 0 playmiss at F64_E16_D6_C4 (load in 23,922 cycles, 3,894 without playback), F16_E4_D4_C1 (3,281 cycles), F32_E5_D5_C2 (6,579 cycles) and F64_E4_D4_C4 (8,763 cycles) | `make test SEED=11` (play_load, play_load_f16, play_load_f32, play_load_f64_e4) |
-| Model load beside strided playback at the latency of the interface specification, section 9.3 | no lost crossing | 0 playmiss at 99 cycles (F64_E16_D6_C4, load in 17,759 cycles) and 105 cycles (F16_E4_D4_C1, 2,221 cycles) | `make test SEED=11` (play_load_bound, play_load_bound_f16) |
+| Model load beside contiguous playback at 400 ns | no lost crossing | 0 playmiss at F64_E16_D6_C4 (load in 25,034 cycles, 8,538 without playback), F16_E4_D4_C1 (3,322 cycles), F32_E5_D5_C2 (6,854 cycles) and F64_E4_D4_C4 (9,960 cycles) | `make test SEED=11` (play_load, play_load_f16, play_load_f32, play_load_f64_e4) |
+| Model load beside strided playback at the latency of the interface specification, section 9.3 | no lost crossing | 0 playmiss at 99 cycles (F64_E16_D6_C4, load in 8,333 cycles) and 105 cycles (F16_E4_D4_C1, 1,462 cycles) | `make test SEED=11` (play_load_bound, play_load_bound_f16) |
 | Loader reads outstanding beside playback | at most 2 | at most 2 in every playback run | `make test SEED=11` |
-| Playback with a full-mode spy and a second load, backpressure on every channel | every word right, no lost crossing | 20,098 words, 0 playmiss, load in 23,553 cycles | `make test SEED=11` (all_at_once) |
+| Playback with a full-mode spy and a second load, backpressure on every channel | every word right, no lost crossing | 20,096 words, 0 playmiss, load in 24,727 cycles | `make test SEED=11` (all_at_once) |
 | Score error against onnxruntime | at most 80 LSB per class | 10.1 LSB worst class, 1.2 to 1.6 LSB mean | `make test SEED=11` (ort_check on 20,000 crossings) |
-| Error counters and INPUT_ERR and ORBIT_ERR at their counting cycle | every read exact | 13,547 counter reads and 17,529 IRQ_STATUS reads compared exactly in the 152 runs | `make test SEED=11` |
+| Error counters and INPUT_ERR and ORBIT_ERR at their counting cycle | every read exact | 24,118 counter reads and 17,869 IRQ_STATUS reads compared exactly in the 168 runs | `make test SEED=11` |
 | Decision agreement | at least 99.5 % | 100 %, no disagreement | `make test SEED=11` |
 | Swap between two models that disagree, crossings in flight in every stage | every word scored by the model of its own bank, the first crossing of the new orbit on the new bank | every word right at F64_E16_D6_C4, F16_E4_D4_C1, F32_E5_D5_C2 and F64_E16_D8_C4 | `make test SEED=11` (swap, swap_f16, swap_f32, swap_d8) |
-| Load of the shadow bank at full trigger rate with a full-mode spy | no word wrong or masked, no crossing lost | none, load in 7,501 cycles against 3,572 with no crossing in flight (F64_E16_D6_C4) and in 636 cycles (F16_E4_D4_C1) | `make test SEED=11` (shadow_load, shadow_load_f16) |
+| Load of the shadow bank at full trigger rate with a full-mode spy | no word wrong or masked, no crossing lost | none, load in 7,501 cycles against 3,571 with no crossing in flight (F64_E16_D6_C4) and in 635 cycles against 579 (F16_E4_D4_C1) | `make test SEED=11` (shadow_load, shadow_load_f16) |
 | LOAD one cycle after a swap, read latency 1 | no write into a bank a crossing in flight is tagged with | none (bound checker), wait of 41 cycles (F64_E16_D6_C4) and 37 cycles (F16_E4_D4_C1), first read in cycle s + 1 | `make test SEED=11` (load_after_swap, load_after_swap_f16) |
 | Refusals, cancellations and one-cycle meetings of the bank control | every one at its cycle | every case of sections 12.5 and 12.6 that can occur | `make test SEED=11` (refusals_f16, meetings_f16, first_load_f16, reload_run_clear_f16, shadow_slverr_f16, play_swap_f16) |
 | Random loads, aborts and swaps | every word right | 100 of 100 runs (50 seeds at F64_E16_D6_C4 and F16_E4_D4_C1, 20,000 crossings each) on the RTL of commit 45d59ff, before the loader's read timing fix and the area changes | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
-| Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,211 of 1,211 (100.0 %), branches 649 of 649 (100.0 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; checkers apart 477 of 477 lines, 216 of 216 branches | `make coverage` |
+| Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,262 of 1,262 (100.0 %), branches 651 of 651 (100.0 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; checkers apart 479 of 479 lines, 216 of 216 branches | `make coverage` |
 | Cover points of the test plan | every point hit | 66 of 66 hit | `make coverage` |
 | Formal proofs | every proof passes | 29 of 29 pass: 18 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 7 cover tasks, 2,468 s on a machine loaded with layouts | `make formal` |
 | Planted faults | every row caught or proved equivalent | 43 rows (one retired): 38 caught, 2 proved equivalent (m01, m46), 2 waived by argument (m10, m11), 1 known survivor (m42) | `make mutants` |
-| CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 1,237 s wall (20.6 minutes), 7,373 CPU-s (123 CPU-minutes), with layouts running beside it | `bash .ci/run` |
+| CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 3,077 s wall (51.3 minutes, over the target), 11,760 CPU-s (196 CPU-minutes), with layouts, a seed sweep and other builds running beside it at a load average of 17 to 50 | `bash .ci/run` |
 | Standard cells outside RAM macros, default build | at most 60,000 | 59,854 with two model banks (58,682 with one), 292 RAM macros | `make synth` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | +423 ps before placement, no wire parasitics, 0 failing of 15,510 endpoints | `make synth` |
 | Gate-level run of F16_E4_D4_C1, synthesized netlist | every word right | 419 words, 0 failures | `make gate` |
@@ -142,20 +142,22 @@ measured it.
 
 The targets of that CI run, which ran side by side (coverage after test),
 took the wall and CPU times given in the following table. Layouts of
-`make pnr` ran on the same machine during the run. Test runs the list once
+`make pnr`, a seed sweep and other builds ran on the same machine during the
+run, so its wall time is not that of a machine of its own. The run before the
+second model bank took 1,237 s and 7,373 CPU-s with layouts beside it. Test runs the list once
 on coverage builds, coverage reads those counts, every planted fault runs
 against a unit testbench or a run at F16_E4_D4_C1 or F32_E5_D5_C2 with its
 compiles cached, and the default build is compiled once.
 
 | Target | Wall s | CPU s |
 |---|---|---|
-| lint | 287 | 123 |
-| elab | 41 | 19 |
-| test | 1,214 | 2,740 |
-| coverage | 2 | 2 |
-| formal | 971 | 1,905 |
-| mutants | 1,007 | 2,566 |
-| whole run, installs included | 1,237 | 7,373 |
+| lint | 770 | 140 |
+| elab | 144 | 25 |
+| test | 3,022 | 4,273 |
+| coverage | 4 | 4 |
+| formal | 2,473 | 2,696 |
+| mutants | 2,842 | 4,591 |
+| whole run, installs included | 3,077 | 11,760 |
 
 The cells of each unit from the same synthesis run are given in the
 following table.
@@ -392,6 +394,11 @@ Layout with two model banks). Each line gives an open item and its reason.
   and the first layout of the event input showed an unbudgeted path, now
   budgeted. Layouts, tests and synthesis shared one machine of 24 GB, and
   three detailed routes were stopped when it ran out of memory.
+- The CI run of this version took 51 minutes of wall time and 196
+  CPU-minutes on a machine also running layouts and a sweep. Its wall time
+  alone was not measured, and its CPU time is close to the 200 CPU-minute
+  limit, up from 123 before the second model bank (test, formal and mutants
+  each grew).
 - The 50-seed sweep of bank_random ran on the RTL of commit 45d59ff, before
   the loader's first read was moved to cycle s + 1 and before the area
   changes. A sweep of this version's RTL was stopped for lack of time, and
