@@ -127,7 +127,7 @@ measured it.
 | Load of the shadow bank at full trigger rate with a full-mode spy | no word wrong or masked, no crossing lost | none, load in 7,501 cycles against 3,571 with no crossing in flight (F64_E16_D6_C4) and in 635 cycles against 579 (F16_E4_D4_C1) | `make test SEED=11` (shadow_load, shadow_load_f16) |
 | LOAD one cycle after a swap, read latency 1 | no write into a bank a crossing in flight is tagged with | none (bound checker), wait of 41 cycles (F64_E16_D6_C4) and 37 cycles (F16_E4_D4_C1), first read in cycle s + 1 | `make test SEED=11` (load_after_swap, load_after_swap_f16) |
 | Refusals, cancellations and one-cycle meetings of the bank control | every one at its cycle | every case of sections 12.5 and 12.6 that can occur | `make test SEED=11` (refusals_f16, meetings_f16, first_load_f16, reload_run_clear_f16, shadow_slverr_f16, play_swap_f16) |
-| Random loads, aborts and swaps | every word right | 100 of 100 runs (50 seeds at F64_E16_D6_C4 and F16_E4_D4_C1, 20,000 crossings each) on the RTL of commit 45d59ff, before the loader's read timing fix and the area changes | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
+| Random loads, aborts and swaps | every word right | 100 of 100 runs (50 seeds at F64_E16_D6_C4 and F16_E4_D4_C1, 20,000 crossings each) on the RTL of commit 9f8b821, before the loader's read timing fix and the area changes | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
 | Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,262 of 1,262 (100.0 %), branches 651 of 651 (100.0 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; checkers apart 479 of 479 lines, 216 of 216 branches | `make coverage` |
 | Cover points of the test plan | every point hit | 66 of 66 hit | `make coverage` |
 | Formal proofs | every proof passes | 29 of 29 pass: 18 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 7 cover tasks, 2,468 s on a machine loaded with layouts | `make formal` |
@@ -399,7 +399,7 @@ Layout with two model banks). Each line gives an open item and its reason.
   alone was not measured, and its CPU time is close to the 200 CPU-minute
   limit, up from 123 before the second model bank (test, formal and mutants
   each grew).
-- The 50-seed sweep of bank_random ran on the RTL of commit 45d59ff, before
+- The 50-seed sweep of bank_random ran on the RTL of commit 9f8b821, before
   the loader's first read was moved to cycle s + 1 and before the area
   changes. A sweep of this version's RTL was stopped for lack of time, and
   bank_random runs at this RTL only with seed 11 in `make test`.
