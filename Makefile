@@ -213,6 +213,32 @@ pnr-%:
 	  run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=pnr_sta > /dev/null
 	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK)/$* --design etn_$*
 
+# Binning with its lanes as hard blocks: the lane is laid out once as a block
+# with its abstract views, and etn_binning is laid out with eight instances
+# of it. PNR_RESUME=1 keeps the results of both, to finish a run that stopped.
+HIER_WORK   = $(PNR_WORK)/binning_hier
+HIER_LANE   = $(HIER_WORK)/lane/results/asap7/etn_bin_lane/base
+hier_args   = DESIGN_CONFIG=$(abspath syn/config.mk) ETN_ROOT=$(CURDIR) ETN_HIER=1 \
+              MACRO_PLACE_HALO="$(PNR_HALO)"
+hier_lane   = $(hier_args) ETN_UNIT=bin_lane WORK_HOME=$(HIER_WORK)/lane
+hier_top    = $(hier_args) ETN_UNIT=binning WORK_HOME=$(HIER_WORK)/top ETN_LANE_ABSTRACT=$(HIER_LANE)
+
+.PHONY: pnr-binning_hier
+pnr-binning_hier:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }
+	@mkdir -p $(HIER_WORK)/lane $(HIER_WORK)/top
+	$(if $(filter 1,$(PNR_RESUME)),,cd $(HIER_WORK)/lane && $(MAKE) -f $(FLOW_HOME)/Makefile $(hier_lane) clean_all)
+	cd $(HIER_WORK)/lane && $(MAKE) -f $(FLOW_HOME)/Makefile $(hier_lane) NUM_CORES=$(PNR_CORES)
+	cd $(HIER_WORK)/lane && $(MAKE) -f $(FLOW_HOME)/Makefile $(hier_lane) generate_abstract
+	cd $(HIER_WORK)/lane && $(MAKE) -f $(FLOW_HOME)/Makefile $(hier_lane) \
+	  run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=pnr_sta > /dev/null
+	$(PYTHON) syn/pnr_report.py --work $(HIER_WORK)/lane --design etn_bin_lane
+	$(if $(filter 1,$(PNR_RESUME)),,cd $(HIER_WORK)/top && $(MAKE) -f $(FLOW_HOME)/Makefile $(hier_top) clean_all)
+	cd $(HIER_WORK)/top && $(MAKE) -f $(FLOW_HOME)/Makefile $(hier_top) NUM_CORES=$(PNR_CORES)
+	cd $(HIER_WORK)/top && $(MAKE) -f $(FLOW_HOME)/Makefile $(hier_top) \
+	  run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=pnr_sta > /dev/null
+	$(PYTHON) syn/pnr_report.py --work $(HIER_WORK)/top --design etn_binning
+
 # The gate-level checks run on the synthesized netlist of the reduced build,
 # which the flow's synthesis step makes in its own folder.
 GATE_BUILD   ?= F16_E4_D4_C1

@@ -1,5 +1,5 @@
 # =============================================================================
-# binning_macros.tcl : fixed cut RAM placement of etn_binning
+# binning_macros.tcl : fixed RAM and lane placement of etn_binning
 # =============================================================================
 
 # The M5 straps of the platform grid run every 5.4 um from the core edge, and
@@ -48,9 +48,22 @@ set queue_layout {
   3 {29 172.0}
 }
 
+# Laid out as hard blocks, each lane is one column of RAMs on its own die and
+# etn_binning places the eight blocks in the same two rows of four, with the
+# queue in the channel between the rows. Block origins sit on a 4.32 um grid,
+# a whole number of M4 and M5 tracks and of rows, so the block pins stay on
+# the tracks of etn_binning.
+set block_grid    4.32
+set block_x0      6.0
+set block_pitch_x 96.0
+set block_y0      6.0
+set block_pitch_y 244.0
+set hier_queue_y  210.0
+
 # -----------------------------------------------------------------------------
 # Placement
 # -----------------------------------------------------------------------------
+set design $::env(DESIGN_NAME)
 set block [ord::get_db_block]
 set dbu   [$block getDbUnitsPerMicron]
 set core  [$block getCoreArea]
@@ -59,22 +72,60 @@ set core_y [expr {double([$core yMin]) / $dbu}]
 
 # Instance names, with or without escaped brackets
 set lane_name  {g_lane\\?\[(\d+)\\?\].*g_step\\?\[(\d+)\\?\].*g_col\\?\[(\d+)\\?\]}
+set step_name  {^g_step\\?\[(\d+)\\?\].*g_col\\?\[(\d+)\\?\]}
+set block_name {g_lane\\?\[(\d+)\\?\]}
 set queue_name {^u_queue/u_rows/g_row\\?\[0\\?\]\.g_col\\?\[(\d+)\\?\]\.g_m\.u_mac$}
+
+# Hierarchical when the lanes are blocks
+set hier 0
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] getName] eq "etn_bin_lane"} {
+    set hier 1
+  }
+}
 
 set placed {}
 set boxes  {}
 foreach inst [$block getInsts] {
-  if {![[$inst getMaster] isBlock]} {
+  set master [$inst getMaster]
+  if {![$master isBlock]} {
     continue
   }
   set name [$inst getName]
+  set grid $pin_grid
 
-  if {[regexp $queue_name $name -> column]} {
+  if {$design eq "etn_bin_lane"} {
+    # The lane alone, as a hard block
+    if {![regexp $step_name $name -> step column]} {
+      error "binning_macros: unexpected macro $name"
+    }
+    set key lane0,$step,$column
+    if {![dict exists $lane_layout $step,$column]} {
+      error "binning_macros: no slot for $name"
+    }
+    lassign [dict get $lane_layout $step,$column] slot height
+    set x [expr {$core_x + ($first_slot + $slot) * $strap_pitch - $strap_inset}]
+    set y [expr {$core_y + $first_row_y + $height}]
+  } elseif {[$master getName] eq "etn_bin_lane"} {
+    # A lane block of the hierarchical layout
+    if {![regexp $block_name $name -> lane]} {
+      error "binning_macros: unexpected lane block $name"
+    }
+    set key block$lane
+    set x [expr {$core_x + $block_x0 + ($lane % 4) * $block_pitch_x}]
+    set y [expr {$core_y + $block_y0 + ($lane / 4) * $block_pitch_y}]
+    set grid $block_grid
+  } elseif {[regexp $queue_name $name -> column]} {
     set key queue$column
     if {![dict exists $queue_layout $column]} {
       error "binning_macros: no slot for $name"
     }
     lassign [dict get $queue_layout $column] slot height
+    set x [expr {$core_x + $slot * $strap_pitch - $strap_inset}]
+    set y [expr {$core_y + $first_row_y + $height}]
+    if {$hier} {
+      set y [expr {$core_y + $hier_queue_y}]
+    }
   } elseif {[regexp $lane_name $name -> lane step column]} {
     set key lane$lane,$step,$column
     if {![dict exists $lane_layout $step,$column]} {
@@ -85,6 +136,8 @@ foreach inst [$block getInsts] {
     # Lanes 0 to 3 in the lower row, 4 to 7 in the upper row
     set slot   [expr {$first_slot + ($lane % 4) * $lane_width + $slot}]
     set height [expr {($lane / 4) * $lane_pitch_y + $height}]
+    set x [expr {$core_x + $slot * $strap_pitch - $strap_inset}]
+    set y [expr {$core_y + $first_row_y + $height}]
   } else {
     error "binning_macros: unexpected macro $name"
   }
@@ -92,14 +145,11 @@ foreach inst [$block getInsts] {
     error "binning_macros: second macro for $key ($name)"
   }
 
-  set x [expr {$core_x + $slot * $strap_pitch - $strap_inset}]
-  set y [expr {$core_y + $first_row_y + $height}]
-
   # The RAM pins sit 0.012 um off a 0.048 um grid, as do the M4 and M5
   # tracks, so the origin is rounded to that grid. Off the tracks the router
   # found no access to the pins (DRT-0418) and failed on them.
-  set x [expr {round($x / $pin_grid) * $pin_grid}]
-  set y [expr {round($y / $pin_grid) * $pin_grid}]
+  set x [expr {round($x / $grid) * $grid}]
+  set y [expr {round($y / $grid) * $grid}]
 
   $inst setOrient R0
   $inst setLocation [expr {round($x * $dbu)}] [expr {round($y * $dbu)}]
@@ -126,7 +176,13 @@ foreach first $boxes {
   }
 }
 
-set expected [expr {8 * [dict size $lane_layout] + [dict size $queue_layout]}]
+if {$design eq "etn_bin_lane"} {
+  set expected [dict size $lane_layout]
+} elseif {$hier} {
+  set expected [expr {8 + [dict size $queue_layout]}]
+} else {
+  set expected [expr {8 * [dict size $lane_layout] + [dict size $queue_layout]}]
+}
 if {[llength $placed] != $expected} {
   error "binning_macros: placed [llength $placed] macros, expected $expected"
 }

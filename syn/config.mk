@@ -58,16 +58,17 @@ export ETN_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256
                     fakeram7_2048x39 fakeram_32x46 fakeram_64x20 fakeram_64x22 \
                     fakeram_256x64 fakeram_256x128 fakeram_512x8 \
                     fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+ETN_MACRO_LIBS         = $(foreach m,$(ETN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export ADDITIONAL_LEFS = $(foreach m,$(ETN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(ETN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export ADDITIONAL_LIBS = $(ETN_MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Corners
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ETN_MACRO_LIBS) $(ETN_BLOCK_LIBS_WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ETN_MACRO_LIBS) $(ETN_BLOCK_LIBS_BC)
 
 # Hold is repaired on estimated parasitics before detailed routing, and the
 # extracted ones took up to 12 ps of BC hold slack after it, so the repair
@@ -119,4 +120,40 @@ endif
 # script as well, in level order along the read path
 ifeq ($(ETN_UNIT),engine)
 export MACRO_PLACEMENT_TCL = $(ETN_ROOT)/syn/engine_macros.tcl
+endif
+
+# =============================================================================
+# Binning with its lanes as hard blocks
+# =============================================================================
+# With ETN_HIER=1 the lane is laid out as a block of 80 by 190 um with its
+# grid and wiring on M5 and below (syn/pdn_lane_block.tcl), and etn_binning
+# is laid out with the abstract of that block, from ETN_LANE_ABSTRACT, in
+# place of each of its eight lanes. The lane becomes a black box in the
+# synthesis of etn_binning because its Liberty view is one of the flow's
+# libraries. The flat binning layout needs more memory in detailed routing
+# than the machines have.
+export ETN_HIER ?=
+ifeq ($(ETN_HIER)$(ETN_UNIT),1bin_lane)
+export PDN_TCL            = $(ETN_ROOT)/syn/pdn_lane_block.tcl
+export MAX_ROUTING_LAYER  = M5
+export MACRO_PLACEMENT_TCL = $(ETN_ROOT)/syn/binning_macros.tcl
+export CORE_UTILIZATION   =
+export DIE_AREA           = 0 0 80 190
+export CORE_AREA          = 5 5 75 185
+endif
+
+ifeq ($(ETN_HIER)$(ETN_UNIT),1binning)
+export ETN_LANE_ABSTRACT ?=
+ifeq ($(ETN_LANE_ABSTRACT),)
+$(error ETN_LANE_ABSTRACT must name the results folder of the lane block)
+endif
+export ADDITIONAL_LEFS   += $(ETN_LANE_ABSTRACT)/etn_bin_lane.lef
+export ADDITIONAL_LIBS   += $(ETN_LANE_ABSTRACT)/etn_bin_lane_WC.lib
+export ADDITIONAL_GDS    += $(ETN_LANE_ABSTRACT)/6_final.gds
+ETN_BLOCK_LIBS_WC         = $(ETN_LANE_ABSTRACT)/etn_bin_lane_WC.lib
+ETN_BLOCK_LIBS_BC         = $(ETN_LANE_ABSTRACT)/etn_bin_lane_BC.lib
+export PDN_TCL            = $(ETN_ROOT)/syn/pdn_binning_hier.tcl
+export CORE_UTILIZATION   =
+export DIE_AREA           = 0 0 390 456
+export CORE_AREA          = 5 5 385 451
 endif
