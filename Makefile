@@ -266,6 +266,15 @@ gate-units:
 	$(PYTHON) dv/gate/run_gate_units.py --pnr $(PNR_WORK) --stage $(GATE_STAGE) \
 	  --out $(abspath $(BUILD)/gate_units) $(if $(UNIT),$(UNIT),$(PNR_UNITS))
 
+# Reset from X on binning laid out with its lanes as hard blocks, with the
+# routed netlist of the lane block beside that of etn_binning
+.PHONY: gate-binning_hier
+gate-binning_hier:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }
+	$(PYTHON) dv/gate/run_gate_units.py --out $(abspath $(BUILD)/gate_units) \
+	  --netlist $(HIER_WORK)/top/results/asap7/etn_binning/base/6_final.v \
+	  --block $(HIER_LANE)/6_final.v binning
+
 # =============================================================================
 # Mutants
 # =============================================================================

@@ -21,3 +21,24 @@ puts "canonicalize.tcl: inlined [llength $wrappers] etn_and_or3 modules"
 if {$::env(DESIGN_NAME) ne "etn_top"} {
   yosys rename -unescape $::env(DESIGN_NAME)/x:*
 }
+
+# Binning laid out over its lane blocks takes each lane from the block's
+# abstract. The front end gives every lane instance a module of its own, so
+# the first becomes the black box etn_bin_lane and the others are pointed at
+# it. The lane's Liberty view is kept out of the synthesis libraries, because
+# the front end then passes the lane's parameters to the black box and the
+# hierarchy check refuses them.
+if {$::env(DESIGN_NAME) eq "etn_binning" && [info exists ::env(ETN_LANE_ABSTRACT)]
+    && $::env(ETN_LANE_ABSTRACT) ne ""} {
+  set lanes [lsort [tee -q -s result.string select -list-mod etn_bin_lane*]]
+  if {[llength $lanes] != 8} {
+    error "canonicalize.tcl: expected 8 lane modules, found [llength $lanes]"
+  }
+  yosys rename [lindex $lanes 0] etn_bin_lane
+  foreach lane [lrange $lanes 1 end] {
+    yosys chtype -map $lane etn_bin_lane
+    yosys delete $lane
+  }
+  yosys blackbox etn_bin_lane
+  puts "canonicalize.tcl: lanes taken as the hard block etn_bin_lane"
+}

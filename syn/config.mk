@@ -128,10 +128,10 @@ endif
 # With ETN_HIER=1 the lane is laid out as a block of 80 by 190 um with its
 # grid and wiring on M5 and below (syn/pdn_lane_block.tcl), and etn_binning
 # is laid out with the abstract of that block, from ETN_LANE_ABSTRACT, in
-# place of each of its eight lanes. The lane becomes a black box in the
-# synthesis of etn_binning because its Liberty view is one of the flow's
-# libraries. The flat binning layout needs more memory in detailed routing
-# than the machines have.
+# place of each of its eight lanes. syn/canonicalize.tcl makes the lane a
+# black box in the synthesis of etn_binning, and its Liberty views join the
+# corner libraries only. The flat binning layout needs more memory in
+# detailed routing than the machines have.
 export ETN_HIER ?=
 ifeq ($(ETN_HIER)$(ETN_UNIT),1bin_lane)
 export PDN_TCL            = $(ETN_ROOT)/syn/pdn_lane_block.tcl
@@ -148,7 +148,6 @@ ifeq ($(ETN_LANE_ABSTRACT),)
 $(error ETN_LANE_ABSTRACT must name the results folder of the lane block)
 endif
 export ADDITIONAL_LEFS   += $(ETN_LANE_ABSTRACT)/etn_bin_lane.lef
-export ADDITIONAL_LIBS   += $(ETN_LANE_ABSTRACT)/etn_bin_lane_WC.lib
 export ADDITIONAL_GDS    += $(ETN_LANE_ABSTRACT)/6_final.gds
 ETN_BLOCK_LIBS_WC         = $(ETN_LANE_ABSTRACT)/etn_bin_lane_WC.lib
 ETN_BLOCK_LIBS_BC         = $(ETN_LANE_ABSTRACT)/etn_bin_lane_BC.lib
