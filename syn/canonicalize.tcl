@@ -24,8 +24,8 @@ if {$::env(DESIGN_NAME) ne "etn_top"} {
 
 # Binning laid out over its lane blocks takes each lane from the block's
 # abstract. The front end gives every lane instance a module of its own, so
-# the first becomes the black box etn_bin_lane and the others are pointed at
-# it. The lane's Liberty view is kept out of the synthesis libraries, because
+# the first is renamed to the black box etn_bin_lane, every lane instance is
+# pointed at it and the other modules are deleted. The lane's Liberty view is kept out of the synthesis libraries, because
 # the front end then passes the lane's parameters to the black box and the
 # hierarchy check refuses them.
 if {$::env(DESIGN_NAME) eq "etn_binning" && [info exists ::env(ETN_LANE_ABSTRACT)]
@@ -35,8 +35,10 @@ if {$::env(DESIGN_NAME) eq "etn_binning" && [info exists ::env(ETN_LANE_ABSTRACT
     error "canonicalize.tcl: expected 8 lane modules, found [llength $lanes]"
   }
   yosys rename [lindex $lanes 0] etn_bin_lane
-  foreach lane [lrange $lanes 1 end] {
+  foreach lane $lanes {
     yosys chtype -map $lane etn_bin_lane
+  }
+  foreach lane [lrange $lanes 1 end] {
     yosys delete $lane
   }
   yosys blackbox etn_bin_lane
