@@ -28,7 +28,7 @@ constexpr uint32_t kPlayReadId      = 1;
 // ---------------------------------------------------------------------------
 // Inputs of one cycle
 // ---------------------------------------------------------------------------
-// Register state during the cycle, before a write accepted in it takes effect
+// Register state during the cycle, before a write in it takes effect
 struct PlayRegs {
   bool enable = false;     // CTRL.PLAY_EN
   bool park_mode = false;  // CTRL.PLAY_PARK

@@ -787,7 +787,7 @@ void RefModel::Impl::swap_command(const CycleIn& in, const Start& start) {
 }
 
 // End of cycle t + 2. RUN and the active bank's valid bit are taken as they
-// stand during the cycle, before a write accepted in it.
+// stand during the cycle, before a write in it.
 void RefModel::Impl::commit(const CycleIn& in, const Start& start) {
   int target = loader.target;
   banks[target] = loader.tables;
@@ -852,7 +852,7 @@ Control RefModel::Impl::control() const {
 // ---------------------------------------------------------------------------
 // Order within a cycle: the loader checks the beat of the last cycle, a swap
 // due or an activation waiting at the start of the cycle takes effect, a new
-// crossing takes the active bank, the commands of a write accepted in the
+// crossing takes the active bank, the commands of a write in the
 // cycle are judged against the state at its start, then the commit at t + 2
 // and the end of a closing load. Everything set here reads from the next
 // cycle.

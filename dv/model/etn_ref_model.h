@@ -152,14 +152,20 @@ struct LoadRegs {
   }
 };
 
-// Register fields hold the value during the cycle, before a write accepted in
-// the same cycle takes effect. A PRESCALEc write accepted in the cycle sets
-// prescale_write[c] while prescale[c] still holds the old value, and the new
-// value is given from the next cycle on. command holds the CTRL command bits
-// that act in a write accepted in the cycle, after the strobe rule. The
-// loader fields describe a read beat of ARID 0 accepted at the AXI4 pins.
-// The playback fields are read at cycle 0 of a crossing only. A crossing with
-// play set ignores the stream for its whole window.
+// Register writes and the orbit marker are given in the cycle they act in,
+// after the input registers of the block. A write acts in its write cycle,
+// the cycle after its AW and W handshakes, and a marker in its marker cycle,
+// the cycle after the pin, so orbit is the pin of the cycle before. The
+// stream pins are taken as they arrive.
+//
+// Register fields hold the value during the cycle, before a write in it
+// takes effect. A PRESCALEc write in the cycle sets prescale_write[c] while
+// prescale[c] still holds the old value, and the new value is given from the
+// next cycle on. command holds the CTRL command bits that act in the cycle,
+// after the strobe rule. The loader fields describe a read beat of ARID 0
+// accepted at the AXI4 pins. The playback fields are read at cycle 0 of a
+// crossing only. A crossing with play set ignores the stream for its whole
+// window.
 struct CycleIn {
   bool rst_n = false;
   bool orbit = false;
@@ -172,7 +178,7 @@ struct CycleIn {
   bool run = false;
   uint32_t orbit_len = 3564;
   std::array<uint32_t, 4> prescale{{1, 1, 1, 1}};
-  std::array<bool, 4> prescale_write{};  // a PRESCALE write accepted this cycle
+  std::array<bool, 4> prescale_write{};  // a PRESCALE write in this cycle
   uint32_t swap_orbit = 0;
   LoadRegs load_regs;
   uint32_t command = 0;  // kCommandLoad, kCommandAbort, kCommandSwap
@@ -236,7 +242,7 @@ struct Control {
 
 // Cycles of the last events of each kind since reset, UINT64_MAX for none
 struct Milestones {
-  uint64_t load_accept = UINT64_MAX;  // acceptance cycle w of the last LOAD taken
+  uint64_t load_accept = UINT64_MAX;  // write cycle w of the last LOAD taken
   uint64_t load_start = UINT64_MAX;   // its start cycle s, reads from s + 1
   uint64_t commit = UINT64_MAX;       // commit, at the end of this cycle (t + 2)
   uint64_t activation = UINT64_MAX;   // activation cycle a

@@ -69,7 +69,7 @@ void AxilMaster::drive(AxilManagerOut& pins, bool rst_n, uint64_t cycle) {
       pins.wdata = write.data;
       pins.wstrb = write.strb;
     }
-    pins.bready = write.accepted && cycle > write.accept_cycle + static_cast<uint64_t>(write.b_hold);
+    pins.bready = write.accepted && cycle >= write.accept_cycle + b_delay_ + static_cast<uint64_t>(write.b_hold);
   }
 
   if (!reads_.empty()) {
@@ -127,9 +127,9 @@ void AxilMaster::sample_write(const AxilManagerIn& pins, uint64_t cycle) {
     if (!write.b_seen) {
       write.b_seen = true;
       write.bresp = pins.bresp;
-      if (cycle != write.accept_cycle + 1)
+      if (cycle != write.accept_cycle + b_delay_)
         report_(cycle, "AXI4-Lite: BVALID " + std::to_string(cycle - write.accept_cycle) +
-                           " cycles after the acceptance cycle, expected 1");
+                           " cycles after the handshake cycle, expected " + std::to_string(b_delay_));
     } else if (pins.bresp != write.bresp) {
       report_(cycle, "AXI4-Lite: BRESP changed while BVALID waited for BREADY");
     }

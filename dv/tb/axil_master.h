@@ -67,6 +67,7 @@ struct AxilWrite {
 
   // filled in by the testbench at the acceptance cycle
   uint32_t expected_resp = 0;
+  uint64_t write_cycle = 0;  // cycle at whose end the write takes effect
 };
 
 struct AxilRead {
@@ -104,7 +105,9 @@ class AxilMaster {
   using WriteEvent = std::function<void(AxilWrite& write, uint64_t cycle)>;
   using ReadEvent = std::function<void(AxilRead& read, uint64_t cycle)>;
 
-  AxilMaster(uint64_t seed, Report report) : report_(std::move(report)), rng_(seed) {}
+  // BVALID must follow the handshake cycle of a write by b_delay cycles
+  AxilMaster(uint64_t seed, int b_delay, Report report)
+      : report_(std::move(report)), rng_(seed), b_delay_(static_cast<uint64_t>(b_delay)) {}
 
   void on_write_accept(WriteEvent event) { write_accept_ = std::move(event); }
   void on_read_accept(ReadEvent event) { read_accept_ = std::move(event); }
@@ -130,6 +133,7 @@ class AxilMaster {
 
   Report report_;
   std::mt19937_64 rng_;
+  uint64_t b_delay_;
   WriteEvent write_accept_;
   ReadEvent read_accept_;
   ReadEvent read_done_;

@@ -185,7 +185,7 @@ void Bench::test_bank() {
       return seen;
     }
 
-    // a LOAD accepted in cycle w clears the valid bit of its target
+    // a LOAD written in cycle w clears the valid bit of its target
     void loaded(int bank, uint64_t w) {
       valid[static_cast<size_t>(bank)] = false;
       mark_invalid(first_from(w + 1), bank);
@@ -309,7 +309,7 @@ void Bench::test_bank() {
 
     uint32_t ctrl(uint32_t command) const { return (b.rw_[ETN_CTRL] & kCtrlRw) | command; }
     uint64_t cycle_after(uint64_t cycles) const { return b.cycle_ + cycles; }
-    uint64_t write_gap() const { return static_cast<uint64_t>(lag) + 2; }
+    uint64_t write_gap() const { return static_cast<uint64_t>(lag) + 2 + kWriteDelay; }
 
     // ---------------------------------------------------------------------------
     // Accesses placed at exact cycles
@@ -334,8 +334,9 @@ void Bench::test_bank() {
       return access;
     }
 
-    // Reads are one every two cycles and writes one every lag + 2 cycles at
-    // best, so a plan that asks for less fails before it runs.
+    // A write is planned by its write cycle. Reads are one every two cycles
+    // and writes one every write_gap() cycles at best, so a plan that asks
+    // for less fails before it runs.
     void run_plan(std::vector<Access>& plan, const std::string& label,
                   const std::function<void()>& each_cycle = nullptr) {
       if (lag < 0) measure_lag();
@@ -347,11 +348,12 @@ void Bench::test_bank() {
       bool any_read = false;
       bool any_write = false;
       for (const Access& access : plan) {
-        if (access.at < b.cycle_ + static_cast<uint64_t>(lag) + 2)
+        uint64_t lead = static_cast<uint64_t>(lag) + 2 + (access.is_write ? kWriteDelay : 0);
+        if (access.at < b.cycle_ + lead)
           throw std::logic_error(label + ": " + access.what + " planned for cycle " + std::to_string(access.at) +
                                  ", now " + std::to_string(b.cycle_));
         if (access.is_write) {
-          if (any_write && access.at < last_write + static_cast<uint64_t>(lag) + 2)
+          if (any_write && access.at < last_write + write_gap())
             throw std::logic_error(label + ": writes " + std::to_string(last_write) + " and " +
                                    std::to_string(access.at) + " too close");
           last_write = access.at;
@@ -374,7 +376,7 @@ void Bench::test_bank() {
       };
       while (!finished()) {
         for (Access& access : plan) {
-          if (access.is_write && !access.written && b.cycle_ + static_cast<uint64_t>(lag) == access.at) {
+          if (access.is_write && !access.written && b.cycle_ + static_cast<uint64_t>(lag) + kWriteDelay == access.at) {
             access.written = b.axil_.write(access.addr, access.data, 0xF, 0, 0);
             access.written->b_hold = 0;
           }
@@ -394,8 +396,8 @@ void Bench::test_bank() {
       for (const Access& access : plan) {
         std::string where = label + ": " + access.what;
         if (access.is_write) {
-          if (access.written->accept_cycle != access.at)
-            b.fail(where + " accepted in cycle " + std::to_string(access.written->accept_cycle) + ", planned " +
+          if (access.written->write_cycle != access.at)
+            b.fail(where + " written in cycle " + std::to_string(access.written->write_cycle) + ", planned " +
                    std::to_string(access.at) + ", the case was not exercised");
           continue;
         }
@@ -536,8 +538,8 @@ void Bench::test_bank() {
       uint64_t due = boundary(orbit);
       b.write(ETN_SWAP_ORBIT, swap_orbit);
       AxilWrite taken = b.write(ETN_CTRL, ctrl(ETN_CTRL_SWAP));
-      if (taken.accept_cycle + kSwapMargin * kPhases > due)
-        b.fail("bank: SWAP accepted in cycle " + std::to_string(taken.accept_cycle) + ", too close to boundary " +
+      if (taken.write_cycle + kSwapMargin * kPhases > due)
+        b.fail("bank: SWAP written in cycle " + std::to_string(taken.write_cycle) + ", too close to boundary " +
                std::to_string(due));
       pending = true;
       swap_cause = ETN_SWAP_NONE;
@@ -1027,7 +1029,7 @@ void Bench::test_bank() {
         run_to(b.crossing() + 4);
         expect_word_bank(n - 1, 1 - target, label + ", crossing before the activation");
         expect_word_bank(n, target, label + ", crossing of the activation");
-        int64_t first_run = first_from(run_write.accept_cycle + 1);
+        int64_t first_run = first_from(run_write.write_cycle + 1);
         expect_word_bank(first_run, target, label + ", first crossing with RUN set");
         std::printf("note: %s: trailer in cycle %llu, bank %d active from crossing %lld, RUN set from crossing %lld\n",
                     label.c_str(), static_cast<unsigned long long>(t), target, static_cast<long long>(n),
@@ -1530,7 +1532,7 @@ void Bench::test_bank() {
           load->b_hold = 0;
         });
         b.wait_until([&] { return reads[2]->done && load->done; }, kAccessLimit, "accesses after reset");
-        uint64_t w = load->accept_cycle;
+        uint64_t w = load->write_cycle;
         for (size_t i = 0; i < reads.size(); ++i) {
           uint64_t r = reads[i]->ar_cycle;
           uint32_t want = r <= w ? 0 : r <= w + 2 ? ETN_STATUS_BUSY | ETN_STATUS_DRAIN : ETN_CAUSE_PARAM << 4;
@@ -1538,9 +1540,9 @@ void Bench::test_bank() {
             b.fail("LOAD after reset: STATUS in cycle " + std::to_string(r) + " (LOAD in " + std::to_string(w) + ") " +
                    hex(reads[i]->rdata) + ", expected " + hex(want));
         }
-        if (w != released + static_cast<uint64_t>(lag))
-          b.fail("LOAD after reset: accepted in cycle " + std::to_string(w) + ", presented in the first cycle " +
-                 std::to_string(released));
+        if (load->accept_cycle != released + static_cast<uint64_t>(lag))
+          b.fail("LOAD after reset: accepted in cycle " + std::to_string(load->accept_cycle) +
+                 ", presented in the first cycle " + std::to_string(released));
         b.finish_load();
       }
 
@@ -1678,7 +1680,7 @@ void Bench::test_bank() {
     // ===========================================================================
     // Refusals at their cycle, second set
     // ===========================================================================
-    // Reads around a command accepted in cycle w, one pattern per pass: the
+    // Reads around a command written in cycle w, one pattern per pass: the
     // old value in w and SWAP_ERR in w + 2, the new value in w + 1 and SWAP_ERR
     // in w + 3, or SWAP_ERR still clear in w + 1 and the new value in w + 3.
     void pass_reads(std::vector<Access>& plan, uint64_t w, int pass, uint32_t before, uint32_t after,
@@ -1916,12 +1918,12 @@ void Bench::test_bank() {
         first->b_hold = 0;
       });
       b.wait_until(
-          [&] { return reads[2]->done && first->done && b.cycle_ > first->accept_cycle + 3 && !b.load_running_; },
+          [&] { return reads[2]->done && first->done && b.cycle_ > first->write_cycle + 3 && !b.load_running_; },
           kAccessLimit, "accesses after reset");
-      uint64_t w0 = first->accept_cycle;
-      if (w0 != released + static_cast<uint64_t>(lag))
-        b.fail("reset_boundary: LOAD accepted in cycle " + std::to_string(w0) + ", presented in the first cycle " +
-               std::to_string(released));
+      uint64_t w0 = first->write_cycle;
+      if (first->accept_cycle != released + static_cast<uint64_t>(lag))
+        b.fail("reset_boundary: LOAD accepted in cycle " + std::to_string(first->accept_cycle) +
+               ", presented in the first cycle " + std::to_string(released));
       for (const ReadHandle& read : reads) {
         uint64_t r = read->ar_cycle;
         uint32_t want = r <= w0 ? 0 : r <= w0 + 2 ? ETN_STATUS_BUSY | ETN_STATUS_DRAIN : ETN_CAUSE_PARAM << 4;
@@ -1930,7 +1932,7 @@ void Bench::test_bank() {
                  hex(read->rdata) + ", expected " + hex(want));
       }
       if (b.mem_.loader_requests()) b.fail("reset_boundary: reads issued for the LOAD in the first cycle");
-      std::printf("note: reset_boundary: reset in cycles %llu to %llu, LOAD presented in cycle %llu and accepted in "
+      std::printf("note: reset_boundary: reset in cycles %llu to %llu, LOAD presented in cycle %llu and written in "
                   "cycle %llu\n",
                   static_cast<unsigned long long>(due), static_cast<unsigned long long>(released - 1),
                   static_cast<unsigned long long>(released), static_cast<unsigned long long>(w0));
@@ -1947,7 +1949,7 @@ void Bench::test_bank() {
         handle->b_hold = 0;
         b.wait_until([&] { return handle->done; }, kAccessLimit, "register write after reset");
       }
-      uint64_t w = b.cycle_ + static_cast<uint64_t>(lag);
+      uint64_t w = b.cycle_ + static_cast<uint64_t>(lag) + kWriteDelay;
       const uint64_t at[2] = {w + 1, w + 3};
       std::array<ReadHandle, 2> polls;
       WriteHandle load = b.axil_.write(ETN_CTRL, ETN_CTRL_LOAD, 0xF, 0, 0);
@@ -1963,8 +1965,8 @@ void Bench::test_bank() {
           },
           kAccessLimit, "LOAD after the reset");
       b.write(ETN_IRQ_STATUS, ETN_IRQ_LOAD_ERR);
-      if (load->accept_cycle != w)
-        b.fail("reset_boundary: LOAD accepted in cycle " + std::to_string(load->accept_cycle) + ", planned " +
+      if (load->write_cycle != w)
+        b.fail("reset_boundary: LOAD written in cycle " + std::to_string(load->write_cycle) + ", planned " +
                std::to_string(w) + ", the case was not exercised");
       if (w > last_score)
         b.fail("reset_boundary: LOAD in cycle " + std::to_string(w) + ", after T_SCORE of the last crossing before the "
@@ -2083,7 +2085,7 @@ void Bench::test_bank() {
               ++done[5];
             } else {
               label = "SWAP at the next boundary";
-              int64_t n = (crossing_at(taken.accept_cycle) / kBankOrbit + 1) * kBankOrbit;
+              int64_t n = (crossing_at(taken.write_cycle) / kBankOrbit + 1) * kBankOrbit;
               pending = true;
               run_to(n + 1);
               swapped(n);

@@ -63,6 +63,8 @@ constexpr int      kPhases        = 10;
 constexpr int      kCounters      = 8;
 constexpr uint32_t kCounterMax    = 65535;
 constexpr int      kCommitIrq     = 3;  // trailer beat to MODEL_OK, CAUSE and LOAD_DONE read, and irq
+constexpr uint64_t kWriteDelay    = 1;  // AW and W handshake to the write cycle
+constexpr int      kMarkerDelay   = 1;  // orbit pin to the marker cycle
 constexpr uint64_t kSwapLimit     = 200000;
 constexpr uint32_t kOrbitTest     = 100;
 constexpr uint64_t kRateSettle    = 3;
@@ -271,7 +273,7 @@ struct RateMirror {
 // =============================================================================
 // The model counts an error in the step() of its decision cycle d, and the
 // register takes it at the end of cycle d + 1. A read accepted in cycle r
-// therefore shows the errors decided up to r - 2, and a clear or W1C accepted
+// therefore shows the errors decided up to r - 2, and a clear or W1C written
 // in cycle c removes those decided up to c - 2 and keeps one decided in c - 1.
 constexpr int      kInputCounters = 6;  // ERR_SHORT to ERR_STRAY raise INPUT_ERR
 constexpr int      kOrbitCounter  = 6;
@@ -535,13 +537,13 @@ class Bench {
   void write_scores();
 
   // Model banks. command() writes CTRL with command bits and the RW bits
-  // kept. swap_at() writes SWAP_ORBIT and then SWAP and returns the SWAP's
-  // acceptance cycle, next_orbit() gives the orbit number of the next orbit
+  // kept. swap_at() writes SWAP_ORBIT and then SWAP and returns the write
+  // cycle of the SWAP, next_orbit() gives the orbit number of the next orbit
   // boundary, and the waits tick until the model has made the swap or the
   // activation and the interrupt bits have settled, then read STATUS and
   // IRQ_STATUS. Every read is compared with the model.
   AxilWrite command(uint32_t bits);
-  AxilWrite command_at(uint64_t cycle, uint32_t bits);  // accepted in cycle, or fails
+  AxilWrite command_at(uint64_t cycle, uint32_t bits);  // written in cycle, or fails
   uint64_t write_lag();  // issue to acceptance on an idle port, probed at the first call
   uint64_t swap_at(uint32_t orbit);
   uint32_t next_orbit() const;
@@ -606,7 +608,9 @@ class Bench {
 
   // register mirror
   std::map<uint32_t, uint32_t> rw_;
-  std::vector<AxilWrite> accepted_;
+  std::deque<AxilWrite> delayed_;  // accepted, not yet in effect
+  std::vector<AxilWrite> acting_;  // writes whose write cycle this is
+  std::deque<bool> markers_;       // orbit pin up to its marker cycle
   ControlIrq control_irq_;
   std::array<bool, 4> prescale_write_{};
   ErrorHistory errors_;

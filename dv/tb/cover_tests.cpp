@@ -18,8 +18,9 @@ void Bench::test_cover() {
   // Marker and register accesses in the first cycle after reset
   // ===========================================================================
   // Reset cuts a load and the event stream. The orbit marker that locks the
-  // timebase again, a register read and a register write all fall in the
-  // first cycle with rst_n high.
+  // timebase again, a register read and a register write are all on the pins
+  // in the first cycle with rst_n high. The marker and the write act in the
+  // second.
   if (name == "cover_reset_marker") {
     load(good_load());
     set_run(true);
@@ -34,8 +35,8 @@ void Bench::test_cover() {
     uint64_t released = 0;
     reset(6, [&] {
       released = cycle_;
-      stream_.start(cycle_, ETN_RST_ORBIT_LEN);
-      checker_.lock(cycle_);
+      stream_.start(cycle_ + kMarkerDelay, ETN_RST_ORBIT_LEN);
+      checker_.lock(cycle_ + kMarkerDelay);
       first_read = axil_.read(ETN_STATUS);
       first_write = axil_.write(ETN_SPY_LINES, 5, 0xF, 0, 0);
     });

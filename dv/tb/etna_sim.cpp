@@ -21,8 +21,9 @@ Bench::Bench(const Options& options, int argc, char** argv)
       context_(new VerilatedContext),
       model_(params_),
       mem_(options.seed * 7919 + 1, [this](uint64_t cycle, const std::string& text) { fail(cycle, text); }),
-      axil_(options.seed * 104729 + 3, [this](uint64_t cycle, const std::string& text) { fail(cycle, text); }),
-      stream_(events_, ETN_FEATURES),
+      axil_(options.seed * 104729 + 3, static_cast<int>(kWriteDelay) + 1,
+            [this](uint64_t cycle, const std::string& text) { fail(cycle, text); }),
+      stream_(events_, ETN_FEATURES, kMarkerDelay),
       checker_(options.check, [this](uint64_t cycle, const std::string& text) { fail(cycle, text); }),
       rng_(options.seed) {
   context_->commandArgs(argc, argv);
@@ -149,8 +150,6 @@ void Bench::tick() {
 
   // handshakes; reads see the registers as they stand at the start of the cycle
   errors_.advance(model_.counters(), cycle_);
-  accepted_.clear();
-  prescale_write_ = {};
   if (!rst_n_ && !rst_n_before_ && irq_) fail("irq high in reset");
   if (options_.trace && rst_n_ && irq_ != irq_before_)
     std::printf("trace %llu: irq %d\n", static_cast<unsigned long long>(cycle_), irq_ ? 1 : 0);
@@ -164,10 +163,30 @@ void Bench::tick() {
   if (mem_.write_deadlock()) throw RunAbort("watchdog: write channels deadlocked");
   axil_.sample(subordinate, rst_n_, rst_n_before_, cycle_);
 
+  // Writes act in their write cycle, kWriteDelay cycles after the handshake.
+  // One whose write cycle falls in reset is lost.
+  acting_.clear();
+  prescale_write_ = {};
+  while (!delayed_.empty() && delayed_.front().write_cycle <= cycle_) {
+    if (rst_n_) acting_.push_back(delayed_.front());
+    delayed_.pop_front();
+  }
+  for (const AxilWrite& write : acting_)
+    for (int c = 0; c < 4; ++c)
+      if (write.addr == ETN_PRESCALE(c) && write_effect(write, 0).action) prescale_write_[static_cast<size_t>(c)] = true;
+
+  // the timebase takes a marker in its marker cycle
+  markers_.push_back(rst_n_ && stream.orbit);
+  bool marker = false;
+  if (markers_.size() > static_cast<size_t>(kMarkerDelay)) {
+    marker = markers_.front() && rst_n_;
+    markers_.pop_front();
+  }
+
   // reference model
   etn::CycleIn in;
   in.rst_n = rst_n_;
-  in.orbit = stream.orbit;
+  in.orbit = marker;
   in.tvalid = stream.tvalid;
   in.tdata = stream.tdata;
   in.tuser = stream.tuser;
@@ -178,7 +197,7 @@ void Bench::tick() {
   in.prescale_write = prescale_write_;
   in.swap_orbit = rw_[ETN_SWAP_ORBIT];
   in.load_regs = {rw_[ETN_MODEL_BASE], rw_[ETN_MODEL_LEN], rw_[ETN_MODEL_LINE], rw_[ETN_MODEL_STRIDE]};
-  for (const AxilWrite& write : accepted_)
+  for (const AxilWrite& write : acting_)
     if (write.addr == ETN_CTRL) in.command |= write_effect(write, rw_[ETN_CTRL]).command;
   if (rst_n_ && mem_.loader_beat_in(cycle_)) {
     // image word of the beat, from the lines of the running load
@@ -194,8 +213,8 @@ void Bench::tick() {
   spy_cycle(manager, memory, trig_valid, word);
   if (rst_n_ && trig_valid) rate_.release(cycle_, static_cast<uint32_t>(Checker::field(word, 76, 4)));
 
-  // register writes take effect at the end of their acceptance cycle
-  for (const AxilWrite& write : accepted_) apply_write(write, cycle_);
+  // register writes take effect at the end of the cycle
+  for (const AxilWrite& write : acting_) apply_write(write, cycle_);
   if (!rst_n_) reset_mirror();
 
   top.clk = 1;
@@ -409,9 +428,8 @@ void Bench::accept_write(AxilWrite& write, uint64_t cycle) {
     std::printf("trace %llu: write %s %s strb %x\n", static_cast<unsigned long long>(cycle),
                 info ? info->name : hex(write.addr).c_str(), hex(write.data).c_str(), write.strb);
   write.expected_resp = info ? kRespOkay : kRespSlverr;
-  for (int c = 0; c < 4; ++c)
-    if (write.addr == ETN_PRESCALE(c) && write_effect(write, 0).action) prescale_write_[static_cast<size_t>(c)] = true;
-  accepted_.push_back(write);
+  write.write_cycle = cycle + kWriteDelay;
+  delayed_.push_back(write);
   if (after_accept_) after_accept_(write, cycle);
 }
 
@@ -431,7 +449,7 @@ void Bench::apply_write(const AxilWrite& write, uint64_t cycle) {
 // Commands, commit and load ends as the model takes them in this cycle
 void Bench::control_cycle() {
   uint32_t cleared = 0;
-  for (const AxilWrite& write : accepted_)
+  for (const AxilWrite& write : acting_)
     if (write.addr == ETN_IRQ_STATUS) cleared |= write_effect(write, 0).cleared;
   control_irq_.update(model_.control(), cleared & kIrqBankBits);
   if (!rst_n_) return;
@@ -587,10 +605,11 @@ void Bench::begin_load(const LoadSpec& spec) {
     written = write(ETN_CTRL, value, spec.load_strb);
   } else {
     // STATUS polled beside the LOAD write, every two cycles, so the model
-    // compares BUSY and DRAIN in w + 1 or w + 2 and the cause from w + 3
+    // compares BUSY and DRAIN in w + 1 or w + 2 and the cause from w + 3,
+    // where w is the write cycle
     WriteHandle handle = axil_.write(ETN_CTRL, value, spec.load_strb, 0, 0);
     std::vector<ReadHandle> polls;
-    for (int i = 0; i < 5; ++i) {
+    for (int i = 0; i < 5 + static_cast<int>(kWriteDelay); ++i) {
       polls.push_back(axil_.read(ETN_STATUS, 0));
       polls.back()->r_hold = 0;
     }
@@ -599,19 +618,20 @@ void Bench::begin_load(const LoadSpec& spec) {
     read(ETN_CTRL);
     bool busy = false;
     bool ended = false;
+    uint64_t w = written.write_cycle;
     for (const ReadHandle& poll : polls) {
-      busy = busy || (poll->ar_cycle > written.accept_cycle && poll->ar_cycle <= written.accept_cycle + 2);
-      ended = ended || poll->ar_cycle >= written.accept_cycle + 3;
+      busy = busy || (poll->ar_cycle > w && poll->ar_cycle <= w + 2);
+      ended = ended || poll->ar_cycle >= w + 3;
     }
     if (!busy || !ended)
       fail(spec.label + ": no STATUS read in cycle w + 1 or w + 2 and one from w + 3 (LOAD in cycle " +
-           std::to_string(written.accept_cycle) + "), the end of the load was not compared");
+           std::to_string(w) + "), the end of the load was not compared");
   }
 
   // A load with invalid parameters has ended by now, so the LOAD is checked
-  // as taken in its acceptance cycle rather than as still running
-  if (!written.accepted || load_cycle_ != written.accept_cycle)
-    fail(spec.label + ": LOAD not taken in its acceptance cycle, a load was still running");
+  // as taken in its write cycle rather than as still running
+  if (!written.accepted || load_cycle_ != written.write_cycle)
+    fail(spec.label + ": LOAD not taken in its write cycle, a load was still running");
 }
 
 // With the pin check off, a rise of irq needs an enabled bit that is set,
@@ -923,14 +943,14 @@ uint64_t Bench::write_lag() {
 }
 
 AxilWrite Bench::command_at(uint64_t cycle, uint32_t bits) {
-  uint64_t lag = write_lag();
+  uint64_t lag = write_lag() + kWriteDelay;
   wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
   if (cycle < cycle_ + lag) throw std::runtime_error("command for cycle " + std::to_string(cycle) + " issued too late");
   wait_until([&] { return cycle_ + lag == cycle; }, cycle - cycle_, "command cycle");
   WriteHandle handle = axil_.write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | bits, 0xF, 0, 0);
   wait_until([&] { return handle->done; }, kAccessLimit, "command write");
-  if (handle->accept_cycle != cycle)
-    fail("command " + hex(bits) + " accepted in cycle " + std::to_string(handle->accept_cycle) + ", planned " +
+  if (handle->write_cycle != cycle)
+    fail("command " + hex(bits) + " written in cycle " + std::to_string(handle->write_cycle) + ", planned " +
          std::to_string(cycle) + ", the case was not exercised");
   return *handle;
 }
@@ -949,7 +969,7 @@ uint64_t Bench::next_boundary() const {
 
 uint64_t Bench::swap_at(uint32_t orbit) {
   write(ETN_SWAP_ORBIT, orbit);
-  return command(ETN_CTRL_SWAP).accept_cycle;
+  return command(ETN_CTRL_SWAP).write_cycle;
 }
 
 void Bench::read_control() {
@@ -1023,11 +1043,11 @@ void Bench::test_regs() {
   bool same_cycle = false;
   for (int attempt = 0; attempt < 4 && !same_cycle; ++attempt) {
     WriteHandle written = axil_.write(ETN_MODEL_STRIDE, 0x2000u + 16u * static_cast<uint32_t>(attempt), 0xF, 0, 0);
-    ReadHandle seen = axil_.read(ETN_MODEL_STRIDE);
+    ReadHandle seen = axil_.read(ETN_MODEL_STRIDE, static_cast<int>(kWriteDelay));
     wait_until([&] { return written->done && seen->done; }, kAccessLimit, "simultaneous access");
-    same_cycle = seen->ar_cycle == written->accept_cycle;
+    same_cycle = seen->ar_cycle == written->write_cycle;
   }
-  if (!same_cycle) fail("regs: AR and write acceptance never met in one cycle, the case was not exercised");
+  if (!same_cycle) fail("regs: AR and the write cycle never met, the case was not exercised");
   write(ETN_MODEL_STRIDE, ETN_RST_MODEL_STRIDE);
 
   // traffic with an error in every crossing, irq following the error bits.
@@ -1060,7 +1080,7 @@ void Bench::test_regs() {
          "not exercised");
 
   // W1C and RC clear against the event, swept over the ten phases. Only the
-  // clear accepted in the cycle after the phase-9 decision keeps it, so
+  // clear written in the cycle after the phase-9 decision keeps it, so
   // exactly one phase must see it, and every read is compared exactly.
   for (int kind = 0; kind < 2; ++kind) {
     uint32_t target = kind == 0 ? ETN_IRQ_STATUS : ETN_ERR_MISSING;
@@ -1072,12 +1092,12 @@ void Bench::test_regs() {
                  "phase alignment");
       ReadHandle follow;
       after_accept_ = [&](const AxilWrite& written, uint64_t) {
-        if (written.addr == target) follow = axil_.read(target);
+        if (written.addr == target) follow = axil_.read(target, static_cast<int>(kWriteDelay));
       };
       AxilWrite written = write(target, clear, 0xF, 0, 0);
       after_accept_ = nullptr;
       wait_until([&] { return follow && follow->done; }, kAccessLimit, "read after clear");
-      if (follow->ar_cycle != written.accept_cycle + 1) continue;
+      if (follow->ar_cycle != written.write_cycle + 1) continue;
       ++exercised;
       uint32_t value = kind == 0 ? (follow->rdata & ETN_IRQ_INPUT_ERR ? 1 : 0) : follow->rdata;
       if (value > 1) fail("regs: " + std::string(kind ? "ERR_MISSING" : "INPUT_ERR") + " reads " + std::to_string(value) + " one cycle after its clear");
@@ -1465,8 +1485,8 @@ void Bench::test_abort() {
   finish();
 }
 
-// ABORT accepted around the commit. The trailer beat is held and presented
-// in a chosen cycle t, and the ABORT write is accepted in cycle t + offset.
+// ABORT written around the commit. The trailer beat is held and presented
+// in a chosen cycle t, and the write cycle of the ABORT is t + offset.
 // STATUS or IRQ_STATUS is read on both sides of the cycle in which the
 // outcome must first read, in one of two phases per offset.
 void Bench::test_abort_commit() {
@@ -1495,7 +1515,7 @@ void Bench::test_abort_commit() {
   if (lag > 8) throw std::runtime_error("abort_commit: write acceptance lag " + std::to_string(lag) + " cycles");
 
   struct Case {
-    int offset;          // ABORT acceptance cycle less the trailer cycle t
+    int offset;          // write cycle of the ABORT less the trailer cycle t
     uint32_t read_addr;  // register read around the first cycle of the outcome
     int phase;           // reads at first - 2 + phase and first + phase
     const char* trailer; // "ok", "slverr", "decerr" or "crc"
@@ -1530,7 +1550,7 @@ void Bench::test_abort_commit() {
                  (item.read_addr == ETN_STATUS ? "STATUS" : "IRQ_STATUS") + " phase " + std::to_string(item.phase) +
                  ", trailer " + trailer;
 
-    // outcome by the acceptance cycle of the ABORT. A failed trailer beat
+    // outcome by the write cycle of the ABORT. A failed trailer beat
     // records its cause in cycle t + 1, and DRAIN reads set from t + 2.
     int cause = ETN_CAUSE_ABORT;
     if (item.offset >= 3) cause = ETN_CAUSE_OK;
@@ -1546,10 +1566,10 @@ void Bench::test_abort_commit() {
     wait_until([&] { return mem_.beat_waiting(); }, load_limit_, spec.label + ": trailer beat held");
     wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
 
-    // trailer in cycle t, ABORT accepted in t + offset, reads around t + first
-    uint64_t accept = cycle_ + 10;
-    uint64_t t = accept - static_cast<uint64_t>(item.offset);
-    uint64_t start = accept - static_cast<uint64_t>(lag);
+    // trailer in cycle t, ABORT written in t + offset, reads around t + first
+    uint64_t written = cycle_ + 10 + kWriteDelay;
+    uint64_t t = written - static_cast<uint64_t>(item.offset);
+    uint64_t start = written - kWriteDelay - static_cast<uint64_t>(lag);
     std::array<uint64_t, 2> read_at = {t + first - 2 + item.phase, t + first + item.phase};
     mem_.release_beat(t);
     WriteHandle abort_write;
@@ -1569,11 +1589,11 @@ void Bench::test_abort_commit() {
     }
 
     // placement
-    bool placed = mem_.watch_seen() && mem_.watch_cycle() == t && abort_write->accept_cycle == accept;
+    bool placed = mem_.watch_seen() && mem_.watch_cycle() == t && abort_write->write_cycle == written;
     for (size_t i = 0; i < 2 && timed; ++i) placed = placed && reads[i]->ar_cycle == read_at[i];
     if (!placed) {
-      fail(spec.label + ": trailer at cycle " + std::to_string(mem_.watch_cycle()) + ", ABORT accepted at " +
-           std::to_string(abort_write->accept_cycle) + ", planned " + std::to_string(t) + " and " + std::to_string(accept) +
+      fail(spec.label + ": trailer at cycle " + std::to_string(mem_.watch_cycle()) + ", ABORT written at " +
+           std::to_string(abort_write->write_cycle) + ", planned " + std::to_string(t) + " and " + std::to_string(written) +
            ", the case was not exercised");
     } else {
       ++exercised;
@@ -1747,7 +1767,7 @@ void Bench::test_rate() {
     poll(crossing() + 2 * window + 10);
   }
   if (rate_write_on_release_ == 0)
-    fail("rate: no RATE_WINDOW write was accepted in a release cycle, the case was not exercised");
+    fail("rate: no RATE_WINDOW write had a release in its write cycle, the case was not exercised");
 
   // window 0 stops the counters, and RUN clear gives empty windows
   write(ETN_RATE_WINDOW, 0);

@@ -147,7 +147,7 @@ void Bench::play_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory,
     play_err_flag_.raise_until = std::max(play_err_flag_.raise_until, cycle_ + kPlayErrorRaise);
   }
   PlayFlag* flags[3] = {&play_start_flag_, &play_done_flag_, &play_err_flag_};
-  for (const AxilWrite& write : accepted_) {
+  for (const AxilWrite& write : acting_) {
     if (write.addr == ETN_IRQ_STATUS) {
       uint32_t cleared = write_effect(write, 0).cleared;
       for (size_t bit = 0; bit < 3; ++bit)

@@ -78,7 +78,7 @@ void Bench::spy_cycle(const AxiManagerOut& manager, const AxiManagerIn& memory, 
   if (memory.bvalid && manager.bready) spy_.b(cycle_, memory.bid, memory.bresp);
 
   // W1C and counter clears, in force from the end of this cycle
-  for (const AxilWrite& write : accepted_) {
+  for (const AxilWrite& write : acting_) {
     const RegInfo* info = find_reg(write.addr);
     if (!info) continue;
     if (info->offset == ETN_IRQ_STATUS) {

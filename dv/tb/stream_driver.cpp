@@ -181,7 +181,8 @@ bool EventFile::generate(const std::string& kind, int count, int features,
 // ---------------------------------------------------------------------------
 // Driver
 // ---------------------------------------------------------------------------
-StreamDriver::StreamDriver(const EventFile& events, int features) : events_(events), beats_(features / 8) {}
+StreamDriver::StreamDriver(const EventFile& events, int features, int marker_lead)
+    : events_(events), beats_(features / 8), marker_lead_(marker_lead) {}
 
 void StreamDriver::start(uint64_t lock_cycle, uint32_t orbit_len, int prelock) {
   running_ = true;
@@ -258,17 +259,25 @@ void StreamDriver::plan(int64_t crossing) {
   }
 }
 
+// Marker on the pin for the timebase cycle marker_lead cycles on
+bool StreamDriver::marker(uint64_t cycle) const {
+  uint64_t seen = cycle + static_cast<uint64_t>(marker_lead_);
+  if (seen < lock_cycle_) return false;
+  int64_t now = crossing(seen);
+  int phase = static_cast<int>(static_cast<int64_t>(seen - lock_cycle_) - now * kPhases);
+  if (phase == 0 && now % orbit_len_ == 0 && !skipped_.count(now)) return true;
+  return extra_.count({now, phase}) != 0;
+}
+
 void StreamDriver::drive(StreamPins& pins, uint64_t cycle) {
   pins = StreamPins{};
   if (!running_) return;
+  pins.orbit = marker(cycle);
   int64_t offset = static_cast<int64_t>(cycle) - static_cast<int64_t>(lock_cycle_);
   if (offset < -static_cast<int64_t>(kPhases) * prelock_) return;
   int64_t now = crossing(cycle);
   int phase = static_cast<int>(offset - now * kPhases);
   if (now != planned_) plan(now);
-
-  if (now >= 0 && phase == 0 && now % orbit_len_ == 0 && !skipped_.count(now)) pins.orbit = true;
-  if (extra_.count({now, phase})) pins.orbit = true;
 
   const Slot& slot = slots_[phase];
   if (!slot.valid) return;

@@ -57,16 +57,19 @@ struct StreamPins {
 // ---------------------------------------------------------------------------
 class StreamDriver {
  public:
-  StreamDriver(const EventFile& events, int features);
+  // The marker pin leads the timebase by marker_lead cycles, the stage
+  // between the pin and the timebase.
+  StreamDriver(const EventFile& events, int features, int marker_lead);
 
-  // Phase 0 of the lock crossing falls on lock_cycle. Crossings before it
-  // (prelock of them) carry events too, which the block must ignore.
+  // Phase 0 of the lock crossing falls on lock_cycle, so its marker is on the
+  // pin marker_lead cycles earlier. Crossings before it (prelock of them)
+  // carry events too, which the block must ignore.
   void start(uint64_t lock_cycle, uint32_t orbit_len, int prelock = 0);
   void stop() { running_ = false; }
   bool running() const { return running_; }
   uint64_t lock_cycle() const { return lock_cycle_; }
 
-  // markers
+  // markers, by the crossing and phase at which the timebase takes them
   void skip_marker(int64_t crossing) { skipped_.insert(crossing); }
   void extra_marker(int64_t crossing, int phase) { extra_.insert({crossing, phase}); }
 
@@ -93,8 +96,11 @@ class StreamDriver {
 
   void plan(int64_t crossing);
 
+  bool marker(uint64_t cycle) const;
+
   const EventFile& events_;
   int beats_;
+  int marker_lead_;
   bool running_ = false;
   uint64_t lock_cycle_ = 0;
   uint32_t orbit_len_ = 3564;
