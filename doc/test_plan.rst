@@ -67,10 +67,23 @@ parameter builds    F16_E4_D4_C1, F32_E5_D5_C2, F64_E4_D4_C4 (fills the
 Every run checks that every word leaves exactly 90 cycles after phase 0 of its
 crossing and that one word is released per crossing.
 
+The AXI4-Lite port registers every write, and the event input registers the
+orbit marker (interface specification, sections 10.1 and 3.2). The harness
+therefore gives a write to its register mirror and to the reference model in
+the write cycle, one cycle after the AW and W handshakes, and gives the model
+the orbit pin one cycle late, in its marker cycle. The two delays are the
+constants kWriteDelay and kMarkerDelay of dv/tb/bench.h, so the model and
+every expected cycle count from the write cycle and the marker cycle as the
+specification does. A write is lost when its write cycle falls in reset, and
+so is a marker whose pin or marker cycle does. The AXI4-Lite driver requires
+BVALID exactly two cycles after the handshake cycle, and the stream driver
+puts each marker on the pin one cycle before the phase at which the timebase
+must take it.
+
 The ERR counters and the INPUT_ERR and ORBIT_ERR bits of IRQ_STATUS are
 mirrored from the cycle in which the model decides each error. In every run a
 read accepted in cycle r is compared exactly with the errors decided up to
-cycle r - 2 since the last clear, and a clear or W1C accepted in cycle c
+cycle r - 2 since the last clear, and a clear or W1C written in cycle c
 removes the errors decided up to cycle c - 2, as section 10.2 gives. The regs
 runs enable both bits on the irq pin and check the pin in every cycle of
 their error traffic, read ERR_MISSING at every phase while every crossing is
@@ -101,24 +114,25 @@ regs_strobe_f16     Every WSTRB value on every RW register (CTRL with SPY_EN
                     register is read and compared with the mirror after
                     every strobed write.
 abort_commit_f16    The trailer beat is held and presented in a chosen cycle
-                    t, and ABORT is accepted in each cycle from t - 3 to
-                    t + 3. For ABORT in t or later, STATUS or IRQ_STATUS is
-                    read twice, two cycles apart, around the cycle in which
-                    the outcome must first read. SLVERR, DECERR and CRC
-                    errors on the trailer beat are combined with ABORT in
-                    cycles t - 1, t and t + 1. The run checks the cause,
-                    MODEL_OK, LOAD_DONE and LOAD_ERR, MODEL_CRC after an
-                    ABORT in t or t + 1, the irq rise 2 cycles after the
-                    trailer of each commit and no irq for an aborted load,
-                    and words with MODEL and trigger bits clear until the
-                    next commit, whose tables are then used.
+                    t, and ABORT is written in each cycle from t - 2 to
+                    t + 4. For ABORT in t + 1 or later, STATUS or
+                    IRQ_STATUS is read twice, two cycles apart, around the
+                    cycle in which the outcome must first read. SLVERR and
+                    CRC errors on the trailer beat are combined with ABORT
+                    in cycles t, t + 1 and t + 2, and DECERR in t + 1 and
+                    t + 2. The run checks the cause, MODEL_OK, LOAD_DONE and
+                    LOAD_ERR, MODEL_CRC after an ABORT in t + 1 or t + 2,
+                    the irq rise 3 cycles after the trailer of each commit
+                    and no irq for an aborted load, and words with MODEL and
+                    trigger bits clear until the next commit, whose tables
+                    are then used.
 =================== ==========================================================
 
 Both runs use the reduced build, because the register map, the strobe rules
-and the loader commit do not depend on the build parameters. The ABORT cycle
-is placed from the acceptance lag of a write on the idle port, measured at
-the start of the run, and a case whose trailer beat or ABORT does not land in
-the planned cycle fails as not exercised. The other load runs accept a
+and the loader commit do not depend on the build parameters. The write cycle
+of the ABORT is placed from the acceptance lag of a write on the idle port,
+measured at the start of the run, and a case whose trailer beat or ABORT does
+not land in the planned cycle fails as not exercised. The other load runs accept a
 commit 1 to 4 cycles after the trailer beat, and only abort_commit_f16 holds
 the block to the exact cycle.
 
@@ -575,17 +589,17 @@ swap_no_shadow           etn_bank_cover        SWAP refused with cause NO_SHADOW
 swap_abort               etn_bank_cover        pending swap cancelled by ABORT
 load_swap                etn_bank_cover        load ended with cause SWAP
 load_wait                etn_bank_cover        STATUS.LOAD_WAIT rises
-load_wait_abort          etn_bank_cover        ABORT accepted while a load waits
+load_wait_abort          etn_bank_cover        ABORT written while a load waits
 activation_locked        etn_bank_cover        activation at a crossing boundary after the
                                                lock
-meet_swap_boundary       etn_bank_cover        SWAP accepted in the cycle of a boundary that
+meet_swap_boundary       etn_bank_cover        SWAP written in the cycle of a boundary that
                                                makes a swap
 meet_abort_boundary      etn_bank_cover        the same for ABORT
 meet_load_boundary       etn_bank_cover        the same for LOAD
 meet_activation_orbit    etn_bank_cover        activation in an orbit boundary cycle
-meet_swap_commit         etn_bank_cover        SWAP accepted in the commit cycle t + 2
-meet_swap_activation     etn_bank_cover        SWAP accepted in the activation cycle a
-meet_load_activating     etn_bank_cover        LOAD accepted from t + 3 to a
+meet_swap_commit         etn_bank_cover        SWAP written in the commit cycle t + 2
+meet_swap_activation     etn_bank_cover        SWAP written in the activation cycle a
+meet_load_activating     etn_bank_cover        LOAD written from t + 3 to a
 meet_run_commit          etn_bank_cover        RUN changed by a CTRL write in the commit
                                                cycle t + 2
 meet_reset_boundary      etn_bank_cover        reset in a boundary cycle with a swap due
@@ -612,8 +626,9 @@ Run                 Case
 =================== ==========================================================
 cover_reset_marker  reset with a load and the stream in flight, then the
                     orbit marker that locks the timebase again, a STATUS read
-                    and a SPY_LINES write, all in the first cycle with
-                    ``rst_n`` high
+                    and a SPY_LINES write, all on the pins in the first cycle
+                    with ``rst_n`` high, so that the marker and the write act
+                    in the second
 =================== ==========================================================
 
 8. Model banks
@@ -633,10 +648,10 @@ model that holds the image of the word's bank and nothing else. The run
 counts the words whose event scores otherwise on the other bank, which shows
 that a word taken from the wrong bank would be caught.
 
-Register reads and CTRL writes are placed at planned cycles. The acceptance
-lag of a write on the idle port is measured at the start of the run, and a
-read or write that does not land in its planned cycle fails the run as not
-exercised. A trailer beat is held and presented in a chosen cycle t where
+Register reads and CTRL writes are placed at planned cycles, a read by its
+AR handshake and a write by its write cycle. The acceptance lag of a write
+on the idle port is measured at the start of the run, and a read or write
+that does not land in its planned cycle fails the run as not exercised. A trailer beat is held and presented in a chosen cycle t where
 the commit cycle matters. STATUS is compared with the expected ACTIVE,
 VALID0, VALID1, SWAP_PEND and SWAP_CAUSE in every placed read, and with
 MODEL_OK, BUSY, DRAIN, LOAD_WAIT and CAUSE where the run gives them. Reads
@@ -668,7 +683,7 @@ shadow_load          F64_E16_D6_C4,       a load of the shadow while every cross
                                           full-mode spy: every word of the load unmasked,
                                           no spy frame truncated or skipped, load time
                                           printed, then a swap
-load_after_swap      F64_E16_D6_C4,       LOAD accepted one cycle after a swap at a read
+load_after_swap      F64_E16_D6_C4,       LOAD written one cycle after a swap at a read
                      F16_E4_D4_C1         latency of one cycle: STATUS every cycle from the
                                           LOAD to s + 3 over two rounds, LOAD_WAIT from
                                           w + 1 to s, first AR in s + 1, the words of the
@@ -732,7 +747,7 @@ refusal_cycles       F16_E4_D4_C1         SWAP at t + 3 and in the activation cy
 reset_boundary       F64_E16_D6_C4,       reset in the boundary cycle of a due swap with
                      F16_E4_D4_C1         bank 1 active, LOAD in the first cycle after it
                                           (PARAM), then MODEL_BASE, MODEL_LEN and LOAD at
-                                          the pace of the port: the LOAD is accepted
+                                          the pace of the port: the LOAD is written
                                           before cycle T_SCORE of the last crossing that
                                           took bank 1 and must not wait, STATUS at w + 1
                                           and w + 3, first AR in w + 1
@@ -741,7 +756,7 @@ reset_boundary       F64_E16_D6_C4,       reset in the boundary cycle of a due s
 The cycle-exact cases run at the reduced build, because the bank control does
 not depend on the build parameters other than T_SCORE, which sets the wait of
 a load after a swap. load_after_swap runs at the default build for that wait
-as well, and so does reset_boundary, whose LOAD must be accepted before cycle
+as well, and so does reset_boundary, whose LOAD must be written before cycle
 T_SCORE of the last crossing before the reset. bank_random settles each action
 before the next, so its STATUS reads follow from the account, and it runs with
 ``make sweep`` at both of its builds, for example ``make sweep

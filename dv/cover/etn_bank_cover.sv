@@ -51,6 +51,7 @@ module etn_bank_cover
   logic               cycle0;
   logic               activation;
   logic               orbit_boundary;
+  logic               marker_q;
   logic               marker_reload;
   logic               marker_reload_q;
   logic               waiting_q;
@@ -67,8 +68,9 @@ module etn_bank_cover
   assign activation = activating && cycle0;
   assign orbit_boundary = locked && phase == '0 && orbit_count != orbit_count_q;
 
-  // A marker at phase 0 of a crossing that does not wrap reloads BX
-  assign marker_reload = locked && orbit && phase == '0 && int'(bx_q) + 1 < int'(orbit_len);
+  // A marker whose marker cycle, the cycle after the pin, is phase 0 of a
+  // crossing that does not wrap reloads BX
+  assign marker_reload = locked && marker_q && phase == '0 && int'(bx_q) + 1 < int'(orbit_len);
 
   // The next cycle opens an orbit in which the pending swap is due
   assign distance = orbit_count + 1'b1 - taken_orbit;
@@ -77,6 +79,7 @@ module etn_bank_cover
 
   // The orbit of a swap is SWAP_ORBIT in the cycle the swap became pending
   always_ff @(posedge clk) begin
+    marker_q        <= rst_n && orbit;
     bx_q            <= bx;
     orbit_count_q   <= orbit_count;
     swap_orbit_q    <= swap_orbit;
@@ -89,8 +92,8 @@ module etn_bank_cover
   // ===========================================================================
   // CTRL commands at the port
   // ===========================================================================
-  // A write takes effect in the cycle its later half is accepted, so the half
-  // accepted first is held until then
+  // The handshake cycle of a write is the cycle its later half is accepted,
+  // so the half accepted first is held until then
   logic                  aw_held_q;
   logic                  w_held_q;
   logic [CSR_ADDR_W-1:2] word_q;
