@@ -52,10 +52,11 @@ full scale          all leaves +32767 and -32768 saturate without wrapping
 timebase            lock, phase-0 marker at an unexpected BX, off-phase
                     marker, missing marker, short orbit
 registers           reset values, strobes, unmapped offsets, W1C and counter
-                    clears against events, AW and W order, prescale 0, 1, N,
-                    rate windows with the class 0 threshold of the model at
-                    -131072, so that every unmasked valid crossing is a
-                    class 0 candidate
+                    clears against events, AW and W order, reads in the
+                    write cycle and in the BVALID cycle of a write,
+                    prescale 0, 1, N, rate windows with the class 0
+                    threshold of the model at -131072, so that every
+                    unmasked valid crossing is a class 0 candidate
 loads               400 ns latency with backpressure, LOAD while RUN is set,
                     SLVERR and DECERR in mid-image, CRC, header, length and
                     parameter errors, ABORT, LOAD twice, line and stride

@@ -1048,6 +1048,16 @@ void Bench::test_regs() {
     same_cycle = seen->ar_cycle == written->write_cycle;
   }
   if (!same_cycle) fail("regs: AR and the write cycle never met, the case was not exercised");
+
+  // read in the cycle of BVALID, the first to return the new value
+  bool b_cycle = false;
+  for (int attempt = 0; attempt < 4 && !b_cycle; ++attempt) {
+    WriteHandle written = axil_.write(ETN_MODEL_STRIDE, 0x3000u + 16u * static_cast<uint32_t>(attempt), 0xF, 0, 0);
+    ReadHandle seen = axil_.read(ETN_MODEL_STRIDE, static_cast<int>(kWriteDelay) + 1);
+    wait_until([&] { return written->done && seen->done; }, kAccessLimit, "access in the BVALID cycle");
+    b_cycle = seen->ar_cycle == written->write_cycle + 1;
+  }
+  if (!b_cycle) fail("regs: AR never met the BVALID cycle of a write, the case was not exercised");
   write(ETN_MODEL_STRIDE, ETN_RST_MODEL_STRIDE);
 
   // traffic with an error in every crossing, irq following the error bits.
