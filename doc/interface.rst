@@ -62,7 +62,7 @@ Port               Dir   Width Function
 ================== ===== ===== ===============================================
 clk                in    1     core clock, 400 MHz
 rst_n              in    1     synchronous reset, active low
-orbit              in    1     orbit marker, one cycle at phase 0 of BX 0
+orbit              in    1     orbit marker, one cycle before phase 0 of BX 0
 s_axis_tvalid      in    1     event stream beat valid
 s_axis_tdata       in    128   event stream beat
 s_axis_tuser       in    1     start of event (SOF)
@@ -119,18 +119,26 @@ crossing, the bunch crossing number BX, and the orbit count. Cycle numbers in
 this document are counted from phase 0 of crossing n, so crossing n occupies
 cycles 0 to 9, and its event window is cycles 0 to 9.
 
+The ``orbit`` input is registered at the pin. A marker on the pin in cycle m
+therefore acts in cycle m + 1, its marker cycle, and the timebase runs one
+cycle behind the pin. Every rule below that names a marker refers to its
+marker cycle. The stream is not registered in this way, so its beats are
+taken in the cycle they arrive.
+
 After reset the timebase is unlocked and the event path is idle. The first
-cycle with ``orbit`` high locks it: that cycle is phase 0 of the lock crossing,
-with BX 0 and orbit count 0, and the stream beat of that cycle belongs to the
-lock crossing's window. Words are released for the lock crossing and every
-crossing after it, the first one 90 cycles after the marker. No word is
-released before lock, and no input error is counted before lock. The phase
-never moves again until the next reset.
+marker locks it: its marker cycle is phase 0 of the lock crossing, with BX 0
+and orbit count 0, and the stream beat of that cycle belongs to the lock
+crossing's window. Words are released for the lock crossing and every
+crossing after it, the first one 90 cycles after the marker cycle, which is
+91 cycles after the marker on the pin. No word is released before lock, and
+no input error is counted before lock. The phase never moves again until the
+next reset.
 
 BX advances by one at every phase 0. At the crossing after the one with
 BX + 1 >= ORBIT_LEN it wraps to 0 and the orbit count advances by one. Later
-markers are checked against the counted timebase as given in the following
-table. The same rule holds whether RUN is set or not.
+markers are checked against the counted timebase, at the phase of their
+marker cycle, as given in the following table. The same rule holds whether
+RUN is set or not.
 
 ====================================== ==============================================
 Marker                                 Response
@@ -277,9 +285,9 @@ starts at 0:
   candidate.
 
 Candidates are taken in crossing order at cycle T_SCORE of their crossing. A
-write to PRESCALE[c] accepted in cycle w clears the counter of class c at the
-end of cycle w. A candidate decided in cycle w itself uses the old value and
-count.
+write to PRESCALE[c] in write cycle w (section 10.1) clears the counter of
+class c at the end of cycle w. A candidate decided in cycle w itself uses the
+old value and count.
 
 6. Latency and output
 =====================
@@ -398,19 +406,19 @@ Software writes MODEL_BASE, MODEL_LEN and, for a non-contiguous image,
 MODEL_LINE and MODEL_STRIDE, then writes CTRL with LOAD set. It polls
 STATUS.MODEL_OK, or waits for the LOAD_DONE interrupt, and then sets RUN.
 
-The loader latches the four registers in the cycle its LOAD write is accepted,
-so later writes apply to the next load. MODEL_OK is clear from the cycle after
-the LOAD write is accepted until the commit. The load writes the shadow model
-bank and may wait before its first read (section 12.2). Its reads begin in the
-cycle after its start cycle s, which is the acceptance cycle of the LOAD
-write when the load does not wait. The image is read as lines: line m starts at
+The loader latches the four registers in the write cycle of its LOAD (section
+10.1), so later writes apply to the next load. MODEL_OK is clear from the
+cycle after that write cycle until the commit. The load writes the shadow
+model bank and may wait before its first read (section 12.2). Its reads begin
+in the cycle after its start cycle s, which is the write cycle of the LOAD
+when the load does not wait. The image is read as lines: line m starts at
 MODEL_BASE + m x MODEL_STRIDE and holds MODEL_LINE bytes, the last line
 holding what remains of MODEL_LEN. The reset values (4096 and 4096) make one
 contiguous image.
 
 The load parameters must be multiples of 16, with MODEL_LEN and MODEL_LINE
 nonzero and MODEL_STRIDE >= MODEL_LINE. Otherwise the load ends at once with
-cause PARAM and no read is issued. For a LOAD accepted in cycle w, STATUS then
+cause PARAM and no read is issued. For a LOAD written in cycle w, STATUS then
 reads BUSY and DRAIN set in cycles w + 1 and w + 2, and from cycle w + 3 BUSY
 and DRAIN clear and CAUSE PARAM, and the LOAD_ERR bit of IRQ_STATUS reads set.
 
@@ -454,21 +462,21 @@ the loader goes idle. STATUS.BUSY is set from the LOAD write until idle, and
 STATUS.DRAIN while reads are drained after an error.
 
 LOAD written while a load runs is ignored, and a load that waits for its bank
-(section 12.2) runs. A write with both LOAD and ABORT set acts as ABORT only. ABORT acts when its write is accepted in a cycle in
-which STATUS reads BUSY set and DRAIN clear, and is ignored otherwise. While
-reads are drained the first cause is already recorded, so ABORT changes
-nothing then.
+(section 12.2) runs. A write with both LOAD and ABORT set acts as ABORT only.
+ABORT acts when its write cycle is a cycle in which STATUS reads BUSY set and
+DRAIN clear, and is ignored otherwise. While reads are drained the first
+cause is already recorded, so ABORT changes nothing then.
 
 The commit is the last point at which ABORT can act. A beat accepted at the
 AXI4 pins in cycle c reaches the loader in cycle c + 1, where it is checked.
 With the trailer beat accepted at the pins in cycle t, the outcome depends on
-the acceptance cycle of the ABORT write as given in the following table.
+the write cycle of the ABORT as given in the following table.
 
 =================== ==========================================================
-ABORT accepted in   Outcome
+ABORT written in    Outcome
 =================== ==========================================================
 cycle t or earlier  cause ABORT, unless a beat accepted at the pins before
-                    the ABORT's cycle failed
+                    the ABORT's write cycle failed
 cycle t + 1         cause ABORT, unless the trailer beat itself fails (SLVERR,
                     DECERR or CRC), whose cause is then recorded
 cycle t + 2         cause ABORT, or ignored when the trailer beat failed,
@@ -479,9 +487,9 @@ later               clear
 
 A load that ends with cause ABORT leaves MODEL_OK clear and raises LOAD_ERR,
 never LOAD_DONE. Trigger bits and the MODEL bit of the word stay clear until
-a later load commits. For an ABORT accepted in cycle t + 2, STATUS reads BUSY
+a later load commits. For an ABORT written in cycle t + 2, STATUS reads BUSY
 clear and CAUSE ABORT and the LOAD_ERR bit reads set from cycle t + 3, and for
-one accepted in cycle t + 1 from cycle t + 4. In both cases MODEL_CRC takes the
+one written in cycle t + 1 from cycle t + 4. In both cases MODEL_CRC takes the
 CRC of every word before the trailer, and the tables hold every row of the new
 image, because rows are written as they arrive, but the rows are not used.
 
@@ -565,15 +573,20 @@ set, never crossing a 4 KB boundary.
 -----------
 
 The AXI4-Lite port accepts one write and one read at a time. AW and W are
-accepted independently, in either order or together, and BVALID follows the
-cycle after both have been accepted. A new write is accepted after the B
-handshake. A read is accepted when none is pending, and RVALID follows in the
-next cycle. Reads and writes proceed independently.
+accepted independently, in either order or together, and the cycle in which
+the later of the two is accepted is the handshake cycle h of the write. The
+port registers the write, so it acts in cycle h + 1, its write cycle, and
+BVALID follows in cycle h + 2. A new write is accepted after the B handshake.
+A read is accepted when none is pending, and RVALID follows in the next cycle.
+Reads and writes proceed independently.
 
-A write takes effect at the end of the cycle in which its later half (AW or W)
-is accepted, its acceptance cycle. A read returns the register value at the
-start of the cycle in which its AR is accepted, so a read and a write of the
-same register accepted in the same cycle return the old value.
+A write takes effect at the end of its write cycle. Every cycle that this
+document gives for a write is counted from its write cycle, and a write "in
+cycle w" or "written in cycle w" is one whose write cycle is w. A read
+returns the register value at the start of the cycle in which its AR is
+accepted, so a read accepted in the write cycle or earlier returns the old
+value, and one accepted in the cycle of BVALID or later returns the new
+value.
 
 Address bits 1 and 0 are ignored. Reads and writes of offsets outside the map
 return SLVERR, with RDATA zero, and change nothing. Every other write returns
@@ -665,17 +678,17 @@ Offset Name           Access Reset        Content
 ====== ============== ====== ============ ======================================
 
 RC counters are 16 bits and saturate at 65535. A write of any value clears
-one. An increment in the clearing cycle is counted after the clear, so the
-counter then reads 1. Counters read the value before the increment of the read
-cycle.
+one. An increment in the write cycle of the clear is counted after the clear,
+so the counter then reads 1. Counters read the value before the increment of
+the read cycle.
 
-An input or orbit error is decided in the cycle of the beat or marker that
-causes it, in phase 0 for a marker that is missing, and in phase 9 of the
-window for late and missing events. An error decided in cycle d increments
-its counter and sets its IRQ_STATUS bit at the end of cycle d + 1. A read
-accepted in cycle d + 2 or later therefore includes it and one accepted
-earlier does not. A clear accepted in cycle d + 1 or earlier leaves it
-counted, and one accepted in cycle d + 2 or later removes it.
+An input or orbit error is decided in the cycle of the beat or the marker
+cycle of the marker that causes it, in phase 0 for a marker that is missing,
+and in phase 9 of the window for late and missing events. An error decided in
+cycle d increments its counter and sets its IRQ_STATUS bit at the end of
+cycle d + 1. A read accepted in cycle d + 2 or later therefore includes it
+and one accepted earlier does not. A clear written in cycle d + 1 or earlier
+leaves it counted, and one written in cycle d + 2 or later removes it.
 
 RATE_WINDOW 0 stops the rate counters. The rate window counts released
 words. When RATE_WINDOW words have been released since the window started,
@@ -723,10 +736,10 @@ Bits  Name       Meaning
 ===== ========== =======================================================
 
 The interrupt bits of IRQ_STATUS and IRQ_ENABLE are given in the following
-table. A bit is set by its event and cleared by writing 1. When a write of 1
-and a new event meet on a bit in one cycle, the bit stays set. ``irq`` is high
-while any bit set in IRQ_STATUS is enabled in IRQ_ENABLE, from the cycle after
-the event.
+table. A bit is set by its event and cleared by writing 1. When the write
+cycle of a W1C is the cycle in which a new event sets the bit, the bit stays
+set. ``irq`` is high while any bit set in IRQ_STATUS is enabled in IRQ_ENABLE,
+from the cycle after the event.
 
 ==== =========== ======================================================
 Bit  Name        Event
@@ -754,28 +767,31 @@ given in the following table.
 =============================================== ===============================
 Case                                            Outcome
 =============================================== ===============================
-W1C of an IRQ bit accepted in the cycle in      bit stays set
-which its event sets the bit
-clear of an RC counter and its increment        counter reads 1
+W1C of an IRQ bit written in the cycle in which bit stays set
+its event sets the bit
+clear of an RC counter and its increment in the counter reads 1
+write cycle of the clear
 read of a counter and its increment             read returns the old value
-PRESCALE write and a candidate, same cycle      candidate uses old value and
-                                                count, then counter cleared
+PRESCALE write and a candidate in its write     candidate uses old value and
+cycle                                           count, then counter cleared
 MODEL_* write during a load                     applies to the next load
 LOAD during a load                              ignored
 ABORT with no load running and no swap pending  ignored
 LOAD and ABORT in one write                     ABORT only
 ABORT and the commit, trailer beat accepted at  cause ABORT when the ABORT is
-the pins in cycle t                             accepted in cycle t + 2 or
+the pins in cycle t                             written in cycle t + 2 or
                                                 earlier, ignored from t + 3
 write with WSTRB 0                              clears an RC counter, resets a
                                                 prescale count or starts a rate
                                                 window, changes nothing else
 RUN write                                       applies to crossings whose
-                                                cycle 0 follows the write
-ORBIT_LEN write                                 used from the next phase 0
-RATE_WINDOW write and a released word, same     word not counted in the new
-cycle                                           window
-read and write of one register, same cycle      read returns the old value
+                                                cycle 0 follows its write cycle
+ORBIT_LEN write                                 used from the first phase 0
+                                                after its write cycle
+RATE_WINDOW write and a released word in its    word not counted in the new
+write cycle                                     window
+read of a register accepted in the write cycle  read returns the old value
+of a write of that register, or earlier
 SPY_*, PLAY_* write during an active frame      applies at the next frame start
 =============================================== ===============================
 
@@ -805,7 +821,7 @@ trigger word as released on ``trig_word``.
 Every decision of the spy about crossing n is made in its admission cycle,
 cycle 12 of the crossing, the cycle in which its first feature beat passes to
 the binning lanes. Register values are those in force in that cycle, so a
-write accepted in cycle 11 or earlier applies.
+write in cycle 11 or earlier applies.
 
 **Frame starts.** While the spy is idle, a frame starts at the first crossing
 at or after the lock crossing whose admission cycle sees CTRL.SPY_EN set with
@@ -937,10 +953,10 @@ PLAY_DONE when its last line is taken, at which point PLAY_FRAME takes the
 frame number at most two cycles after the cycle 0 that takes the line.
 PLAY_START, PLAY_DONE and the PLAY_ERR of a playmiss crossing are set in
 IRQ_STATUS at the end of cycle 1 of the crossing, so they read as set and
-drive ``irq`` from cycle 2. A W1C accepted in cycle 1 therefore leaves the bit
-set, and one accepted in cycle 0 clears it for cycle 1 only.
+drive ``irq`` from cycle 2. A W1C written in cycle 1 therefore leaves the bit
+set, and one written in cycle 0 clears it for cycle 1 only.
 
-**Disable.** A write that clears PLAY_EN, accepted in cycle w, stops new
+**Disable.** A write that clears PLAY_EN, written in cycle w, stops new
 reads from cycle w + 1. A read request that the port has not put on the AXI4
 pins in cycle w is withdrawn in cycle w + 1 and never issued. A request that
 is on the pins in cycle w and not accepted in that cycle stays on them until
@@ -1021,9 +1037,9 @@ active bank.
 ----------------------------
 
 A load writes its target bank. The target is the shadow bank, or the active
-bank when a commit waits for its activation (section 12.3) in the cycle the
-LOAD is accepted, because that bank becomes the shadow at the activation. A
-LOAD accepted in cycle w that is neither ignored (section 9.2) nor refused
+bank when a commit waits for its activation (section 12.3) in the write cycle
+of the LOAD, because that bank becomes the shadow at the activation. A
+LOAD written in cycle w that is neither ignored (section 9.2) nor refused
 (section 12.5) has these effects:
 
 * MODEL_OK and the valid bit of the target bank read clear from cycle w + 1,
@@ -1036,9 +1052,9 @@ A load with invalid parameters (section 9.1) does not wait and ends with
 cause PARAM at the cycles given there. It still clears MODEL_OK and the valid
 bit of its target, and LOAD_WAIT stays clear.
 
-The load's reads begin in cycle s + 1. A LOAD accepted one cycle after a swap
-at the default build waits 41 cycles (T_SCORE - 10). An ABORT accepted while
-the load waits ends it with cause ABORT. With the ABORT accepted in cycle a,
+The load's reads begin in cycle s + 1. A LOAD written one cycle after a swap
+at the default build waits 41 cycles (T_SCORE - 10). An ABORT written while
+the load waits ends it with cause ABORT. With the ABORT written in cycle a,
 STATUS reads BUSY and DRAIN set in cycles a + 1 and a + 2, and from cycle
 a + 3 BUSY clear and CAUSE ABORT, and LOAD_ERR reads set.
 
@@ -1082,14 +1098,14 @@ bank, because MODEL_OK reads set only from cycle t + 3.
 
 While RUN is set and a valid bank is active, a committed load waits in the
 shadow. Software then writes SWAP_ORBIT and a CTRL write with SWAP set. A SWAP
-accepted in cycle w and not refused (section 12.5) makes the swap pending:
+written in cycle w and not refused (section 12.5) makes the swap pending:
 STATUS.SWAP_PEND reads set and STATUS.SWAP_CAUSE reads NONE from cycle w + 1.
 The value of SWAP_ORBIT in cycle w is taken for the swap, so later writes of
 SWAP_ORBIT apply to the next SWAP.
 
 An orbit boundary is cycle 0 of a crossing in which the orbit count advances,
-by a wrap of BX or by a marker reload (section 3.2). Let O be the orbit count
-of that crossing. In a boundary cycle b with a swap pending at the start of
+by a wrap of BX or by a marker reload in its marker cycle (section 3.2). Let
+O be the orbit count of that crossing. In a boundary cycle b with a swap pending at the start of
 the cycle and (O - SWAP_ORBIT) mod 2^32 < 2^31, the swap takes effect:
 
 * when the shadow bank is valid, the crossing of cycle b and every later
@@ -1114,7 +1130,7 @@ ABORT cancels it.
 12.5 Refusals and cancellation
 ------------------------------
 
-A SWAP accepted in cycle w is refused when one of the conditions in the
+A SWAP written in cycle w is refused when one of the conditions in the
 following table holds at the start of cycle w. The first in the table gives
 the cause. A refused SWAP changes nothing else. SWAP_CAUSE reads the cause
 from cycle w + 1, and SWAP_ERR reads set from cycle w + 2.
@@ -1132,10 +1148,10 @@ NO_SHADOW    2    the shadow bank is not valid
 
 The other values of SWAP_CAUSE are NONE (0, no swap since reset, or a swap
 pending), DONE (1), TARGET (8, cancelled at the boundary) and ABORT (9,
-cancelled by ABORT). When a SWAP is accepted in a boundary cycle, SWAP_CAUSE
+cancelled by ABORT). When a SWAP is written in a boundary cycle, SWAP_CAUSE
 takes the SWAP's cause rather than the outcome of the boundary.
 
-A LOAD accepted in cycle w while a swap is pending is refused, whatever its
+A LOAD written in cycle w while a swap is pending is refused, whatever its
 parameters. MODEL_OK reads
 clear from cycle w + 1, and the pending swap and the valid bits are unchanged.
 The load ends as one with invalid parameters does (section 9.1): BUSY and
@@ -1144,7 +1160,7 @@ CAUSE SWAP, and LOAD_ERR reads set. No read is issued. Software that sees
 MODEL_OK clear after a refused LOAD therefore never starts a model that it did
 not load.
 
-An ABORT accepted in cycle w with a swap pending cancels the swap. SWAP_PEND
+An ABORT written in cycle w with a swap pending cancels the swap. SWAP_PEND
 reads clear and SWAP_CAUSE ABORT from cycle w + 1, and SWAP_ERR reads set from
 cycle w + 2. A write with both ABORT and SWAP set acts as ABORT only, and its
 SWAP is neither taken nor refused.
@@ -1158,15 +1174,15 @@ table. A boundary is an orbit boundary (section 12.4) with a swap due.
 ============================================= ==================================
 Case                                          Outcome
 ============================================= ==================================
-SWAP accepted in the boundary cycle           the swap takes effect; the SWAP is
+SWAP written in the boundary cycle            the swap takes effect; the SWAP is
                                               refused with its cause of section
                                               12.5 (PENDING when written
                                               alone), which SWAP_CAUSE reads,
                                               and SWAP_DONE and SWAP_ERR both
                                               read set
-ABORT accepted in the boundary cycle          the swap takes effect, and the
+ABORT written in the boundary cycle           the swap takes effect, and the
                                               ABORT has no effect on it
-LOAD accepted in the boundary cycle           the swap takes effect, and the
+LOAD written in the boundary cycle            the swap takes effect, and the
                                               LOAD is refused with cause SWAP
 commit in the boundary cycle                  cannot occur, because no swap is
                                               pending while a load runs
@@ -1176,17 +1192,17 @@ activation in a boundary cycle                the activation is made; no swap is
 one CTRL write with LOAD and SWAP             SWAP refused (WITH_LOAD), LOAD
                                               acts as if written alone
 one CTRL write with ABORT and SWAP            ABORT only
-SWAP accepted in the commit cycle t + 2       refused (LOAD_BUSY)
-SWAP accepted from t + 3 to the activation    refused (ACTIVATING)
+SWAP written in the commit cycle t + 2        refused (LOAD_BUSY)
+SWAP written from t + 3 to the activation     refused (ACTIVATING)
 cycle a
-LOAD accepted from t + 3 to the activation    the load targets the bank active
+LOAD written from t + 3 to the activation     the load targets the bank active
 cycle a                                       until a, and waits (section 12.2)
 RUN written in the commit cycle t + 2         the commit uses RUN as it was
                                               before the write
 reset in the boundary cycle                   no swap; bank 0 active, no bank
                                               valid, nothing pending
-access in the first cycle after a reset       as after any reset: a SWAP is
-                                              refused (UNLOCKED), a LOAD starts
-                                              at once, STATUS reads its reset
-                                              value
+access accepted in the first cycle after a    as after any reset: a SWAP is
+reset, whose write cycle is the second        refused (UNLOCKED), a LOAD starts
+                                              in its write cycle, STATUS reads
+                                              its reset value
 ============================================= ==================================
