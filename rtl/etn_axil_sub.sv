@@ -35,7 +35,7 @@ module etn_axil_sub
     output logic                  s_axil_rvalid,
     input  logic                  s_axil_rready,
 
-    // register write, in the acceptance cycle
+    // register write, the cycle after the handshake
     output logic              wr_en,
     output logic [IndexW-1:0] wr_index,
     output logic [      31:0] wr_data,
@@ -60,6 +60,7 @@ module etn_axil_sub
   logic [      31:0] r_data;
   logic              aw_fire;
   logic              w_fire;
+  logic              accept;
   logic              rd_en;
   logic              aw_clk;
   logic              w_clk;
@@ -73,7 +74,7 @@ module etn_axil_sub
   // rst_n to the port outputs.
   assign s_axil_awready = rst_n && !aw_held && !b_pending;
   assign s_axil_wready  = rst_n && !w_held && !b_pending;
-  assign s_axil_bvalid  = rst_n && b_pending;
+  assign s_axil_bvalid  = rst_n && b_pending && !wr_en;
   assign s_axil_bresp   = b_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
   assign s_axil_arready = rst_n && !r_pending;
   assign s_axil_rvalid  = rst_n && r_pending;
@@ -86,10 +87,13 @@ module etn_axil_sub
   // ---------------------------------------------------------------------------
   // Write
   // ---------------------------------------------------------------------------
-  assign wr_en          = (aw_fire || aw_held) && (w_fire || w_held);
-  assign wr_index       = aw_held ? aw_index : s_axil_awaddr[CSR_ADDR_W-1:2];
-  assign wr_data        = w_held ? w_data : s_axil_wdata;
-  assign wr_strb        = w_held ? w_strb : s_axil_wstrb;
+  // The write is issued from the held address and data in the cycle after
+  // the handshake, so no register command is decoded from the pins. B is held
+  // back for that cycle, so it is offered once the write has taken effect.
+  assign accept         = (aw_fire || aw_held) && (w_fire || w_held);
+  assign wr_index       = aw_index;
+  assign wr_data        = w_data;
+  assign wr_strb        = w_strb;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -97,16 +101,21 @@ module etn_axil_sub
       w_held    <= 1'b0;
       b_pending <= 1'b0;
     end else begin
-      if (wr_en) begin
+      if (accept) begin
         aw_held   <= 1'b0;
         w_held    <= 1'b0;
         b_pending <= 1'b1;
       end else begin
         if (aw_fire) aw_held <= 1'b1;
         if (w_fire) w_held <= 1'b1;
-        if (s_axil_bready) b_pending <= 1'b0;
+        if (s_axil_bvalid && s_axil_bready) b_pending <= 1'b0;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wr_en <= 1'b0;
+    else wr_en <= accept;
   end
 
   always_ff @(posedge clk) begin

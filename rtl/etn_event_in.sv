@@ -56,6 +56,7 @@ module etn_event_in
   logic [  AGE_W-1:0] age_q;
   logic               run_q;
   logic               orbit_flag_q;
+  logic               marker_q;
 
   logic               lock_now;
   logic               active;
@@ -74,10 +75,16 @@ module etn_event_in
   logic               orbit_clk;
   logic               crossing_clk;
 
+  // Orbit marker, registered at the pin
+  always_ff @(posedge clk) begin
+    if (!rst_n) marker_q <= 1'b0;
+    else marker_q <= orbit;
+  end
+
   // The lock cycle is phase 0 of the lock crossing while the state still
   // reads unlocked, so the framer and run sample treat it as active.
-  assign lock_now       = !locked_q && orbit;
-  assign active         = locked_q || orbit;
+  assign lock_now       = !locked_q && marker_q;
+  assign active         = locked_q || marker_q;
   assign first_phase    = locked_q && (phase_q == '0);
   assign last_phase     = locked_q && (phase_q == LastPhase);
   assign crossing_start = lock_now || first_phase;
@@ -85,12 +92,12 @@ module etn_event_in
   // BX and orbit count
   assign bx_inc         = {1'b0, bx_q} + 1'b1;
   assign wrap_due       = bx_inc >= {1'b0, csr.orbit_len};
-  assign new_orbit      = wrap_due || orbit;
+  assign new_orbit      = wrap_due || marker_q;
   assign bx_next        = new_orbit ? '0 : bx_inc[BX_W-1:0];
   assign orbit_next     = orbit_q + ORBIT_W'(new_orbit);
 
   // Marker check, counted once per crossing
-  assign orbit_event    = first_phase ? (orbit != wrap_due) : (locked_q && orbit);
+  assign orbit_event    = first_phase ? (marker_q != wrap_due) : (locked_q && marker_q);
   assign orbit_count    = orbit_event && (first_phase || !orbit_flag_q);
 
   // BX and orbit count take the new crossing's value at the end of phase 0,

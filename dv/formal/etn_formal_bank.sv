@@ -207,6 +207,7 @@ module etn_formal_bank
   logic                   load_accept;
   logic                   cut_write;
   logic                   cut_bank;
+  logic                   marker;
 
   assign active      = model_bank.active;
   assign activating  = model_bank.activating;
@@ -216,8 +217,9 @@ module etn_formal_bank
   assign locked      = timebase.locked;
   assign phase       = timebase.phase;
 
-  // Cycle 0 of a crossing, the lock cycle included
-  assign cycle0      = locked ? (phase == '0) : orbit;
+  // Cycle 0 of a crossing, the lock cycle included. The marker acts in the
+  // cycle after the pin.
+  assign cycle0      = locked ? (phase == '0) : marker;
   assign activation  = activating && (!locked || phase == '0);
   assign load_accept = csr.load_req && !csr.load_busy && !pending;
   assign cut_write   = |u_binning.cut_write;
@@ -238,6 +240,7 @@ module etn_formal_bank
       csr.orbit == last_orbit + 1'b1;
 
   always_ff @(posedge clk) begin
+    marker          <= rst_n && orbit;
     last_rst_n      <= rst_n;
     last_active     <= active;
     last_activation <= activation;

@@ -63,6 +63,7 @@ module etn_event_in_sva
   logic        status_known_q;
   int unsigned orbit_pulses_q;
   logic        any_error;
+  logic        marker_q;
 
   logic        cycle0;
   logic        play_now;
@@ -76,13 +77,19 @@ module etn_event_in_sva
   assign input_error = err_short || err_long || err_late || err_missing || err_extra || err_stray;
   assign any_error = input_error || err_orbit;
 
+  // The marker acts in the cycle after the pin
+  always_ff @(posedge clk) begin
+    if (!rst_n) marker_q <= 1'b0;
+    else marker_q <= orbit;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_q     <= 1'b0;
       phase_q    <= 0;
       crossing_q <= 0;
     end else if (!seen_q) begin
-      if (orbit) begin
+      if (marker_q) begin
         seen_q  <= 1'b1;
         phase_q <= 1;
       end
@@ -93,7 +100,7 @@ module etn_event_in_sva
   end
 
   // Source of the crossing in the window and of the one before it
-  assign cycle0   = seen_q ? (phase_q == 0) : orbit;
+  assign cycle0   = seen_q ? (phase_q == 0) : marker_q;
   assign play_now = cycle0 ? play_source : play_q;
 
   always_ff @(posedge clk) begin

@@ -81,12 +81,19 @@ module etn_model_bank_sva
   logic            [MODEL_BANKS-1:0] reading_expected;
   logic                              active_valid;
   logic                              shadow_valid;
+  logic                              marker_q;
 
   assign active_valid = valid[active];
   assign shadow_valid = valid[!active];
 
+  // The marker acts in the cycle after the pin
+  always_ff @(posedge clk) begin
+    if (!rst_n) marker_q <= 1'b0;
+    else marker_q <= orbit;
+  end
+
   // The lock cycle is cycle 0 of the lock crossing while locked still reads 0
-  assign cycle0 = locked ? (phase == '0) : orbit;
+  assign cycle0 = locked ? (phase == '0) : marker_q;
   assign first_phase = locked && (phase == '0);
 
   // In phase 0 the orbit count port already shows the new crossing's count

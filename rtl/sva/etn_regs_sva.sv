@@ -90,6 +90,7 @@ module etn_regs_sva
   logic [       CSR_ADDR_W-1:0] aw_addr;
   logic [                 31:0] w_data;
   logic [                  3:0] w_strb;
+  logic                         handshake;
   logic                         commit;
   /* verilator lint_off UNUSEDSIGNAL */
   // the byte offset within the word is ignored
@@ -145,11 +146,21 @@ module etn_regs_sva
     end
   end
 
-  // Write acceptance cycle, as seen at the port
-  assign commit           = (aw_hs && (w_hs || w_open)) || (w_hs && aw_open);
-  assign commit_addr      = aw_hs ? s_axil_awaddr : aw_addr;
-  assign commit_data      = w_hs ? s_axil_wdata : w_data;
-  assign commit_strb      = w_hs ? s_axil_wstrb : w_strb;
+  // Write handshake as seen at the port, and the write cycle after it
+  assign handshake = (aw_hs && (w_hs || w_open)) || (w_hs && aw_open);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) commit <= 1'b0;
+    else commit <= handshake;
+  end
+
+  always_ff @(posedge clk) begin
+    if (handshake) begin
+      commit_addr <= aw_hs ? s_axil_awaddr : aw_addr;
+      commit_data <= w_hs ? s_axil_wdata : w_data;
+      commit_strb <= w_hs ? s_axil_wstrb : w_strb;
+    end
+  end
 
   // LOAD and ABORT are in byte lane 0
   assign ctrl_write       = commit && commit_addr[CSR_ADDR_W-1:2] == R_CTRL[CSR_ADDR_W-1:2];
@@ -248,8 +259,13 @@ module etn_regs_sva
   a_r_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_open);
 
-  a_b_next :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |=> s_axil_bvalid);
+  a_b_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    handshake |=> !s_axil_bvalid ##1 s_axil_bvalid);
+
+  a_write_blocks_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit |-> !s_axil_awready && !s_axil_wready);
 
   a_r_next :
   assert property (@(posedge clk) disable iff (!rst_n) ar_hs |=> s_axil_rvalid);

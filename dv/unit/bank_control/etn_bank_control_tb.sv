@@ -188,22 +188,24 @@ module etn_bank_control_tb;
   int                           errors = 0;
   int                           checks = 0;
 
-  // Inputs of cycle c are driven just after its rising edge
+  // Inputs of cycle c are driven just after its rising edge. Writes and
+  // markers are scheduled by the cycle in which they act, which is the cycle
+  // after the one they are driven on the pins.
   always @(posedge clk) begin
     cycle = cycle + 1;
     #1;
     rst_n  = !reset_at.exists(cycle);
-    orbit  = orbit_at.exists(cycle);
+    orbit  = orbit_at.exists(cycle + 1);
     commit = commit_at.exists(cycle);
     if (commit_at.exists(cycle)) commit_bank = commit_at[cycle];
     if (busy_at.exists(cycle)) load_busy = busy_at[cycle];
     if (valid_at.exists(cycle)) valid = valid_at[cycle];
-    awvalid = write_at.exists(cycle);
-    wvalid  = write_at.exists(cycle);
-    if (write_at.exists(cycle)) begin
-      awaddr = write_at[cycle].addr;
-      wdata  = write_at[cycle].data;
-      wstrb  = write_at[cycle].strb;
+    awvalid = write_at.exists(cycle + 1);
+    wvalid  = write_at.exists(cycle + 1);
+    if (write_at.exists(cycle + 1)) begin
+      awaddr = write_at[cycle+1].addr;
+      wdata  = write_at[cycle+1].data;
+      wstrb  = write_at[cycle+1].strb;
     end
     arvalid = read_at.exists(cycle);
     if (read_at.exists(cycle)) araddr = read_at[cycle];
@@ -232,9 +234,13 @@ module etn_bank_control_tb;
       s_feat_bank[cycle]  = feat.model_bank;
       s_swap_req[cycle]   = model_bank.swap_req;
     end
-    if (write_at.exists(cycle) && !(awready && wready)) begin
+    if (write_at.exists(cycle + 1) && !(awready && wready)) begin
       errors++;
-      $display("cycle %0d: write to 0x%03h not accepted", cycle, write_at[cycle].addr);
+      $display("cycle %0d: write to 0x%03h not accepted", cycle, write_at[cycle+1].addr);
+    end
+    if (bvalid != write_at.exists(cycle - 1)) begin
+      errors++;
+      $display("cycle %0d: BVALID %0d", cycle, bvalid);
     end
     if (read_at.exists(cycle) && !arready) begin
       errors++;
@@ -350,24 +356,24 @@ module etn_bank_control_tb;
 
     read_at[t0] = R_STATUS;
     read_at[t0+2] = R_VERSION;
-    write(t0 + 4, R_SWAP_ORBIT, 32'h1234_5678);
-    write(t0 + 6, R_SWAP_ORBIT, 32'hAABB_CCDD, 4'b0101);
+    write(t0 + 2, R_SWAP_ORBIT, 32'h1234_5678);
+    write(t0 + 5, R_SWAP_ORBIT, 32'hAABB_CCDD, 4'b0101);
     read_at[t0+8] = R_SWAP_ORBIT;
     write(t0 + 8, R_IRQ_ENABLE, SwapIrqs);
 
-    // SWAP before lock, read in the acceptance cycle returns the old cause
-    w = t0 + 10;
+    // SWAP before lock, read in the write cycle returns the old cause
+    w = t0 + 11;
     write(w, R_CTRL, CtrlSwap);
     read_at[w]   = R_STATUS;
     read_at[w+2] = R_STATUS;
     read_at[w+4] = R_CTRL;
     write(w + 4, R_IRQ_STATUS, SwapIrqs);
-    write(w + 6, R_CTRL, CtrlSwap | CtrlLoad);
-    write(w + 8, R_CTRL, CtrlSwap | CtrlAbort);
-    write(w + 10, R_CTRL, CtrlAbort);
+    write(w + 7, R_CTRL, CtrlSwap | CtrlLoad);
+    write(w + 10, R_CTRL, CtrlSwap | CtrlAbort);
+    write(w + 13, R_CTRL, CtrlAbort);
 
     // First load commits before lock with RUN clear
-    busy_at[t0+22] = 1'b1;
+    busy_at[t0+26] = 1'b1;
     t = t0 + 40;
     commit_at[t] = 1'b1;
     busy_at[t+1] = 1'b0;
@@ -396,9 +402,9 @@ module etn_bank_control_tb;
     check_read(w + 2, 32'hF_F000, 32'h5_0000, "STATUS after SWAP unlocked");
     check_read(w + 4, 32'hF, 32'h0, "CTRL reads SWAP as 0");
     check(!s_irq_status[w+6][IRQ_SWAP_ERR], "SWAP_ERR cleared");
-    check_error(w + 6, SC_WITH_LOAD, "SWAP with LOAD unlocked");
-    check(!s_swap_req[w+8] && s_cause[w+9] == SC_WITH_LOAD && !s_err[w+9], "SWAP with ABORT");
-    check(s_cause[w+11] == SC_WITH_LOAD && !s_err[w+11], "ABORT alone, nothing pending");
+    check_error(w + 7, SC_WITH_LOAD, "SWAP with LOAD unlocked");
+    check(!s_swap_req[w+10] && s_cause[w+11] == SC_WITH_LOAD && !s_err[w+11], "SWAP with ABORT");
+    check(s_cause[w+14] == SC_WITH_LOAD && !s_err[w+14], "ABORT alone, nothing pending");
 
     check(!s_activating[t] && s_activating[t+1] && !s_activating[t+2],
           "activation window unlocked");
@@ -423,7 +429,7 @@ module etn_bank_control_tb;
     int t;
     int reset_boundary;
     logic [31:0] run = CtrlRun;
-    int clear_at[] = '{100, 148, 178, 208, 237, 268, 388, 398, 458};
+    int clear_at[] = '{100, 137, 176, 207, 236, 268, 388, 398, 458};
 
     t0   = reset_from(base);
     lock = t0 + 10;
@@ -453,7 +459,7 @@ module etn_bank_control_tb;
     valid_at[lock+61] = 2'b11;
 
     // Swap at orbit 4 (crossing 12), SWAP while pending, later SWAP_ORBIT
-    write(lock + 64, R_SWAP_ORBIT, 32'd4);
+    write(lock + 63, R_SWAP_ORBIT, 32'd4);
     write(lock + 66, R_CTRL, run | CtrlSwap);
     write(lock + 70, R_CTRL, run | CtrlSwap);
     write(lock + 74, R_SWAP_ORBIT, 32'd9);
@@ -463,14 +469,14 @@ module etn_bank_control_tb;
     // ABORT cancels, then ABORT in the boundary cycle of crossing 15
     write(lock + 130, R_CTRL, run | CtrlSwap);
     write(lock + 140, R_CTRL, run | CtrlAbort);
-    write(lock + 144, R_SWAP_ORBIT, 32'd0);
+    write(lock + 143, R_SWAP_ORBIT, 32'd0);
     write(lock + 146, R_CTRL, run | CtrlSwap);
     write(lock + 150, R_CTRL, run | CtrlAbort);
 
     // SWAP, then SWAP with LOAD, in a boundary cycle
-    write(lock + 152, R_CTRL, run | CtrlSwap);
+    write(lock + 153, R_CTRL, run | CtrlSwap);
     write(lock + 180, R_CTRL, run | CtrlSwap);
-    write(lock + 182, R_CTRL, run | CtrlSwap);
+    write(lock + 183, R_CTRL, run | CtrlSwap);
     write(lock + 210, R_CTRL, run | CtrlSwap | CtrlLoad);
 
     // SWAP in the cycle before a boundary
@@ -478,12 +484,12 @@ module etn_bank_control_tb;
 
     // O - S = 2^31 - 1 swaps at crossing 27, O - S = 2^31 never does
     write(lock + 242, R_SWAP_ORBIT, 32'h8000_000A);
-    write(lock + 244, R_CTRL, run | CtrlSwap);
+    write(lock + 245, R_CTRL, run | CtrlSwap);
     write(lock + 274, R_CTRL, run | CtrlSwap);
     write(lock + 335, R_CTRL, run | CtrlAbort);
 
     // O - S = -1 does not swap at crossing 36, O - S = 0 swaps at crossing 39
-    write(lock + 340, R_SWAP_ORBIT, 32'd13);
+    write(lock + 339, R_SWAP_ORBIT, 32'd13);
     write(lock + 342, R_CTRL, run | CtrlSwap);
 
     // Marker reload at crossing 40, then a wrap without marker
@@ -496,7 +502,7 @@ module etn_bank_control_tb;
     foreach (clear_at[i]) write(lock + clear_at[i], R_IRQ_STATUS, SwapIrqs);
 
     // Reset in a boundary cycle
-    write(lock + 470, R_SWAP_ORBIT, 32'd0);
+    write(lock + 469, R_SWAP_ORBIT, 32'd0);
     write(lock + 472, R_CTRL, run | CtrlSwap);
     reset_boundary = lock + 490;
     reset_at[reset_boundary] = 1'b1;
@@ -578,7 +584,7 @@ module etn_bank_control_tb;
     t0   = reset_from(base);
     lock = t0 + 10;
 
-    write(t0 + 2, R_ORBIT_LEN, OrbitLen);
+    write(t0 + 1, R_ORBIT_LEN, OrbitLen);
     write(t0 + 4, R_CTRL, CtrlRun);
     orbit_at[lock] = 1'b1;
 
