@@ -60,6 +60,19 @@ module etn_regs
   localparam int FramesW = 6;
   localparam int ParkW = 5;
 
+  // Counter rows: ERR_* and SPY_SKIPPED, RATE_SEQ, then two banks of rate
+  // counts, one counting the live window and one holding the last window
+  localparam int RowSeq = ErrSources;
+  localparam int RowRate = ErrSources + 1;
+  localparam int Rows = RowRate + 2 * MAX_CLASSES;
+  localparam int RowW = $clog2(Rows);
+
+  // Increments wait at most Rows - 1 cycles for their row's commit. An error
+  // source can fire every cycle, and the rate rows step at most once a
+  // crossing.
+  localparam int PendW = $clog2(Rows + 1);
+  localparam int RatePendW = 2;
+
   localparam logic [CtrlW-1:0] CtrlStored = CtrlW'(
       (1 << CTRL_RUN) | (1 << CTRL_SPY_EN) | (1 << CTRL_SPY_SCORE) |
       (1 << CTRL_SPY_PARK) | (1 << CTRL_PLAY_EN) | (1 << CTRL_PLAY_PARK));
@@ -217,7 +230,7 @@ module etn_regs
   logic [           MAX_CLASSES-1:0] wr_prescale;
   logic [            ErrSources-1:0] wr_err_count;
 
-  logic [                      31:0] rw_word         [    RW_REGS];
+  logic [                      31:0] rw_word        [RW_REGS];
   logic [                 CtrlW-1:0] ctrl;
   logic [                      31:0] model_base;
   logic [                      31:0] model_len;
@@ -231,23 +244,40 @@ module etn_regs
   logic [                 RateW-1:0] rate_left;
   logic [                 RateW-1:0] rate_step_in;
   logic [                 RateW-1:0] rate_step;
-  logic [                 RateW-1:0] rate_seq;
-  logic [                 RateW-1:0] rate_count      [MAX_CLASSES];
   logic                              rate_live;
   logic                              rate_word;
   logic                              rate_last;
   logic                              rate_end;
   logic                              rate_restart;
   logic                              rate_fresh;
+  logic                              rate_bank;
   logic                              left_en;
   logic                              left_clk;
-  logic                              counts_valid;
-  logic [                 RateW-1:0] rate_count_read;
-  logic                              count_en;
-  logic                              count_clk;
 
   logic [            ErrSources-1:0] err_event;
-  logic [              ERRCNT_W-1:0] err_count       [ ErrSources];
+
+  logic [                  Rows-1:0] row_event;
+  logic [                  Rows-1:0] row_clear;
+  logic [                  Rows-1:0] row_fresh;
+  logic [                 PendW-1:0] row_pend       [   Rows];
+  logic [                  RowW-1:0] slot;
+  logic [                  RowW-1:0] slot_q;
+  logic [                 RateW-1:0] commit_rdata;
+  logic [                 RateW-1:0] commit_base;
+  logic [                   PendW:0] commit_add;
+  logic [                 RateW-1:0] commit_sum;
+  logic [                 RateW-1:0] commit_value;
+  logic                              rd_en;
+  logic                              rd_counter;
+  logic [                  RowW-1:0] rd_row;
+  logic                              read_counter_q;
+  logic                              read_fresh_q;
+  logic [                 PendW-1:0] read_pend_q;
+  logic                              read_sat_q;
+  logic [                 RateW-1:0] read_rdata;
+  logic [                 RateW-1:0] read_sum;
+  logic [                 RateW-1:0] read_value;
+  logic [                      31:0] axil_rdata;
 
   logic [                 IRQ_W-1:0] irq_event;
   logic [                 IRQ_W-1:0] irq_clear;
@@ -290,7 +320,7 @@ module etn_regs
       .s_axil_araddr (s_axil_araddr),
       .s_axil_arvalid(s_axil_arvalid),
       .s_axil_arready(s_axil_arready),
-      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rdata  (axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
       .s_axil_rvalid (s_axil_rvalid),
       .s_axil_rready (s_axil_rready),
@@ -431,7 +461,7 @@ module etn_regs
   assign csr.play_park = play_park;
 
   // ---------------------------------------------------------------------------
-  // Rate counters
+  // Rate window
   // ---------------------------------------------------------------------------
   // A word released in the cycle of a RATE_WINDOW write belongs to the
   // discarded window and is not counted.
@@ -443,9 +473,8 @@ module etn_regs
   assign rate_restart = !rst_n || wr_rate_window || rate_end;
 
   // A new window counts down from RATE_WINDOW at its first word, so neither a
-  // write nor a window end reloads the count. RATE_SEQ steps only at a window
-  // end and shares the incrementer.
-  assign rate_step_in = rate_last ? rate_seq : rate_fresh ? ~rate_window : ~rate_left;
+  // write nor a window end reloads the count
+  assign rate_step_in = rate_fresh ? ~rate_window : ~rate_left;
   assign rate_step = rate_step_in + 1'b1;
   assign left_en = rate_word && !rate_last;
 
@@ -462,54 +491,18 @@ module etn_regs
 
   always_ff @(posedge left_clk) rate_left <= ~rate_step;
 
-  // The counts read as zero until the first window ends, so they need no
-  // reset
-  assign count_en = !rst_n || rate_end;
-
-  etn_clock_gate u_count_gate (
-      .clk (clk),
-      .en  (count_en),
-      .gclk(count_clk)
-  );
-
-  always_ff @(posedge count_clk) begin
-    rate_seq <= rst_n ? rate_step : '0;
-  end
-
+  // The live bank counts the window, and a window end hands it over as the
+  // RATE_COUNT bank
   always_ff @(posedge clk) begin
-    if (!rst_n) counts_valid <= 1'b0;
-    else if (rate_end) counts_valid <= 1'b1;
-  end
-
-  assign rate_count_read = counts_valid ? rate_count[rd_index[1:0]] : '0;
-
-  // Classes at or above CLASSES never trigger, so they have no counter
-  for (genvar c = 0; c < MAX_CLASSES; c++) begin : g_rate
-    if (c < CLASSES) begin : g_count
-      logic [RateW-1:0] total;
-      logic [RateW-1:0] count;
-      logic [RateW-1:0] total_next;
-
-      assign total_next = total + RateW'(rate_word && csr.trig_bits[c]);
-
-      always_ff @(posedge clk) begin
-        if (rate_restart) total <= '0;
-        else total <= total_next;
-      end
-
-      always_ff @(posedge count_clk) count <= total_next;
-
-      assign rate_count[c] = count;
-    end else begin : g_none
-      assign rate_count[c] = '0;
-    end
+    if (!rst_n) rate_bank <= 1'b0;
+    else if (rate_end) rate_bank <= !rate_bank;
   end
 
   // ---------------------------------------------------------------------------
-  // Error counters
+  // Counter events
   // ---------------------------------------------------------------------------
-  // RC counters that saturate. A clearing write loads the event of its own
-  // cycle.
+  // RC counters saturate, and a clearing write loads the event of its own
+  // cycle
   assign err_event = {
     csr.spy_skip,
     csr.play_miss,
@@ -522,28 +515,152 @@ module etn_regs
     csr.err_short
   };
 
-  for (genvar n = 0; n < ErrSources; n++) begin : g_err
-    logic                clear;
-    logic                step_en;
-    logic                step_clk;
-    logic [ERRCNT_W-1:0] count;
+  for (genvar n = 0; n < ErrSources; n++) begin : g_err_row
+    assign row_event[n] = err_event[n];
+    assign row_clear[n] = !rst_n || wr_err_count[n];
+  end
 
-    assign clear   = !rst_n || wr_err_count[n];
-    assign step_en = clear || (err_event[n] && count != '1);
+  assign row_event[RowSeq] = rate_end;
+  assign row_clear[RowSeq] = !rst_n;
 
-    etn_clock_gate u_gate (
-        .clk (clk),
-        .en  (step_en),
-        .gclk(step_clk)
-    );
+  // Classes at or above CLASSES never count
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    for (genvar c = 0; c < MAX_CLASSES; c++) begin : g_class
+      localparam int Row = RowRate + b * MAX_CLASSES + c;
 
-    always_ff @(posedge step_clk) begin
-      if (clear) count <= ERRCNT_W'(rst_n && err_event[n]);
-      else count <= count + 1'b1;
+      assign row_event[Row] = c < CLASSES && rate_word && csr.trig_bits[c] && rate_bank == b;
+      assign row_clear[Row] = !rst_n || (rate_bank == b ? wr_rate_window : rate_end);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counter rows
+  // ---------------------------------------------------------------------------
+  // The counts live in a register file that is not reset. A row's fresh flag,
+  // set by reset and by a clear, makes the row read as zero until its next
+  // commit. Increments gather in a small pending count per row.
+  for (genvar r = 0; r < Rows; r++) begin : g_row
+    localparam int Width = r < ErrSources ? PendW : RatePendW;
+
+    logic [Width-1:0] pend;
+    logic             fresh;
+    logic             commit;
+
+    assign commit = slot_q == RowW'(r);
+
+    always_ff @(posedge clk) begin
+      if (row_clear[r]) begin
+        fresh <= 1'b1;
+        pend  <= Width'(rst_n && row_event[r]);
+      end else if (commit) begin
+        fresh <= 1'b0;
+        pend  <= '0;
+      end else begin
+        pend <= pend + Width'(row_event[r]);
+      end
     end
 
-    assign err_count[n] = count;
+    assign row_fresh[r] = fresh;
+    assign row_pend[r]  = PendW'(pend);
   end
+
+  // ---------------------------------------------------------------------------
+  // Commit schedule
+  // ---------------------------------------------------------------------------
+  // One row a cycle in a fixed round: read in slot t, written back in t + 1
+  // with its pending count and the event of that cycle. The rows of two
+  // neighbouring slots differ, so a read never meets the write of its row.
+  always_ff @(posedge clk) begin
+    if (!rst_n || slot == RowW'(Rows - 1)) slot <= '0;
+    else slot <= slot + 1'b1;
+  end
+
+  always_ff @(posedge clk) slot_q <= slot;
+
+  assign commit_base = row_fresh[slot_q] ? '0 : commit_rdata;
+  assign commit_add = row_pend[slot_q] + row_event[slot_q];
+  assign commit_sum = commit_base + RateW'(commit_add);
+
+  // An error count is at most 65535 plus one round of increments, so bit 16
+  // marks its saturation
+  assign commit_value = (slot_q < RowW'(ErrSources) && commit_sum[ERRCNT_W]) ?
+      RateW'({ERRCNT_W{1'b1}}) : commit_sum;
+
+  etn_ram_1r1w #(
+      .WORDS(Rows),
+      .WIDTH(RateW)
+  ) u_counts (
+      .clk  (clk),
+      .we   (1'b1),
+      .waddr(slot_q),
+      .wdata(commit_value),
+      .re   (1'b1),
+      .raddr(slot),
+      .rdata(commit_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Counter reads
+  // ---------------------------------------------------------------------------
+  // A copy of the counts serves the register reads. Its read data holds from
+  // the cycle after the AR acceptance until the next counter read, so it
+  // stands in for the read data register of the port.
+  function automatic logic [RowW-1:0] row_of(input logic [IndexW-1:0] index);
+    logic [RowW-1:0] row;
+    row = '0;
+    for (int n = 0; n < ErrSources; n++) begin
+      if (index == index_of(err_offset(n))) row = RowW'(n);
+    end
+    if (index == index_of(R_RATE_SEQ)) row = RowW'(RowSeq);
+    for (int c = 0; c < MAX_CLASSES; c++) begin
+      if (index == index_at(R_RATE_COUNT0, IndexW'(c))) begin
+        row = RowW'(RowRate + (rate_bank ? 0 : MAX_CLASSES) + c);
+      end
+    end
+    return row;
+  endfunction
+
+  function automatic logic counter_at(input logic [IndexW-1:0] index);
+    logic hit;
+    hit = index == index_of(R_RATE_SEQ);
+    for (int n = 0; n < ErrSources; n++) hit |= index == index_of(err_offset(n));
+    for (int c = 0; c < MAX_CLASSES; c++) hit |= index == index_at(R_RATE_COUNT0, IndexW'(c));
+    return hit;
+  endfunction
+
+  assign rd_en      = s_axil_arvalid && s_axil_arready;
+  assign rd_counter = counter_at(rd_index);
+  assign rd_row     = row_of(rd_index);
+
+  etn_ram_1r1w #(
+      .WORDS(Rows),
+      .WIDTH(RateW)
+  ) u_count_copy (
+      .clk  (clk),
+      .we   (1'b1),
+      .waddr(slot_q),
+      .wdata(commit_value),
+      .re   (rd_en && rd_counter),
+      .raddr(rd_row),
+      .rdata(read_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_counter_q <= 1'b0;
+    else if (rd_en) read_counter_q <= rd_counter;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      read_fresh_q <= row_fresh[rd_row];
+      read_pend_q  <= row_pend[rd_row];
+      read_sat_q   <= rd_row < RowW'(ErrSources);
+    end
+  end
+
+  assign read_sum = (read_fresh_q ? '0 : read_rdata) + RateW'(read_pend_q);
+  assign read_value = (read_sat_q && read_sum[ERRCNT_W]) ? RateW'({ERRCNT_W{1'b1}}) : read_sum;
+  assign s_axil_rdata = read_counter_q ? read_value : axil_rdata;
 
   // ---------------------------------------------------------------------------
   // Model bank commands
@@ -608,55 +725,41 @@ module etn_regs
   always_comb begin
     rd_data = '0;
     case (rd_index)
-      index_of(R_ID):             rd_data = ID_VALUE;
-      index_of(R_VERSION):        rd_data = VERSION_VALUE;
-      index_of(R_BUILD):          rd_data = BuildValue;
-      index_of(R_CTRL):           rd_data[CtrlW-1:0] = ctrl;
-      index_of(R_STATUS):         rd_data = status_word;
-      index_of(R_MODEL_BASE):     rd_data = model_base;
-      index_of(R_MODEL_LEN):      rd_data = model_len;
-      index_of(R_MODEL_LINE):     rd_data = model_line;
-      index_of(R_MODEL_STRIDE):   rd_data = model_stride;
-      index_of(R_MODEL_CRC):      rd_data = csr.model_crc;
-      index_of(R_SWAP_ORBIT):     rd_data = swap_orbit;
-      index_of(R_ORBIT_LEN):      rd_data[BX_W-1:0] = orbit_len;
-      index_of(R_BX_STATUS):      rd_data = bx_status_word;
-      index_of(R_ORBIT_COUNT):    rd_data = csr.orbit;
-      index_of(R_PRESCALE0):      rd_data[PRESCALE_W-1:0] = prescale[0*PRESCALE_W+:PRESCALE_W];
-      index_at(R_PRESCALE0, 1):   rd_data[PRESCALE_W-1:0] = prescale[1*PRESCALE_W+:PRESCALE_W];
-      index_at(R_PRESCALE0, 2):   rd_data[PRESCALE_W-1:0] = prescale[2*PRESCALE_W+:PRESCALE_W];
-      index_at(R_PRESCALE0, 3):   rd_data[PRESCALE_W-1:0] = prescale[3*PRESCALE_W+:PRESCALE_W];
-      index_of(R_RATE_WINDOW):    rd_data = rate_window;
-      index_of(R_RATE_SEQ):       rd_data = rate_seq;
-      index_of(R_RATE_COUNT0):    rd_data = rate_count_read;
-      index_at(R_RATE_COUNT0, 1): rd_data = rate_count_read;
-      index_at(R_RATE_COUNT0, 2): rd_data = rate_count_read;
-      index_at(R_RATE_COUNT0, 3): rd_data = rate_count_read;
-      index_of(R_ERR_SHORT):      rd_data[ERRCNT_W-1:0] = err_count[0];
-      index_of(R_ERR_LONG):       rd_data[ERRCNT_W-1:0] = err_count[1];
-      index_of(R_ERR_LATE):       rd_data[ERRCNT_W-1:0] = err_count[2];
-      index_of(R_ERR_MISSING):    rd_data[ERRCNT_W-1:0] = err_count[3];
-      index_of(R_ERR_EXTRA):      rd_data[ERRCNT_W-1:0] = err_count[4];
-      index_of(R_ERR_STRAY):      rd_data[ERRCNT_W-1:0] = err_count[5];
-      index_of(R_ERR_ORBIT):      rd_data[ERRCNT_W-1:0] = err_count[6];
-      index_of(R_ERR_PLAY):       rd_data[ERRCNT_W-1:0] = err_count[7];
-      index_of(R_IRQ_STATUS):     rd_data[IRQ_W-1:0] = irq_status;
-      index_of(R_IRQ_ENABLE):     rd_data[IRQ_W-1:0] = irq_enable;
-      index_of(R_SPY_BASE):       rd_data = spy_base;
-      index_of(R_SPY_STRIDE):     rd_data = spy_stride;
-      index_of(R_SPY_LINES):      rd_data[LinesW-1:0] = spy_lines;
-      index_of(R_SPY_FRAMES):     rd_data[FramesW-1:0] = spy_frames;
-      index_of(R_SPY_PARK):       rd_data[ParkW-1:0] = spy_park;
-      index_of(R_SPY_FRAME):      rd_data = csr.spy_frame;
-      index_of(R_SPY_SKIPPED):    rd_data[ERRCNT_W-1:0] = err_count[8];
-      index_of(R_SPY_STAT_BASE):  rd_data = spy_stat_base;
-      index_of(R_PLAY_BASE):      rd_data = play_base;
-      index_of(R_PLAY_STRIDE):    rd_data = play_stride;
-      index_of(R_PLAY_LINES):     rd_data[LinesW-1:0] = play_lines;
-      index_of(R_PLAY_FRAMES):    rd_data[FramesW-1:0] = play_frames;
-      index_of(R_PLAY_PARK):      rd_data[ParkW-1:0] = play_park;
-      index_of(R_PLAY_FRAME):     rd_data = csr.play_frame;
-      default:                    ;
+      index_of(R_ID):            rd_data = ID_VALUE;
+      index_of(R_VERSION):       rd_data = VERSION_VALUE;
+      index_of(R_BUILD):         rd_data = BuildValue;
+      index_of(R_CTRL):          rd_data[CtrlW-1:0] = ctrl;
+      index_of(R_STATUS):        rd_data = status_word;
+      index_of(R_MODEL_BASE):    rd_data = model_base;
+      index_of(R_MODEL_LEN):     rd_data = model_len;
+      index_of(R_MODEL_LINE):    rd_data = model_line;
+      index_of(R_MODEL_STRIDE):  rd_data = model_stride;
+      index_of(R_MODEL_CRC):     rd_data = csr.model_crc;
+      index_of(R_SWAP_ORBIT):    rd_data = swap_orbit;
+      index_of(R_ORBIT_LEN):     rd_data[BX_W-1:0] = orbit_len;
+      index_of(R_BX_STATUS):     rd_data = bx_status_word;
+      index_of(R_ORBIT_COUNT):   rd_data = csr.orbit;
+      index_of(R_PRESCALE0):     rd_data[PRESCALE_W-1:0] = prescale[0*PRESCALE_W+:PRESCALE_W];
+      index_at(R_PRESCALE0, 1):  rd_data[PRESCALE_W-1:0] = prescale[1*PRESCALE_W+:PRESCALE_W];
+      index_at(R_PRESCALE0, 2):  rd_data[PRESCALE_W-1:0] = prescale[2*PRESCALE_W+:PRESCALE_W];
+      index_at(R_PRESCALE0, 3):  rd_data[PRESCALE_W-1:0] = prescale[3*PRESCALE_W+:PRESCALE_W];
+      index_of(R_RATE_WINDOW):   rd_data = rate_window;
+      index_of(R_IRQ_STATUS):    rd_data[IRQ_W-1:0] = irq_status;
+      index_of(R_IRQ_ENABLE):    rd_data[IRQ_W-1:0] = irq_enable;
+      index_of(R_SPY_BASE):      rd_data = spy_base;
+      index_of(R_SPY_STRIDE):    rd_data = spy_stride;
+      index_of(R_SPY_LINES):     rd_data[LinesW-1:0] = spy_lines;
+      index_of(R_SPY_FRAMES):    rd_data[FramesW-1:0] = spy_frames;
+      index_of(R_SPY_PARK):      rd_data[ParkW-1:0] = spy_park;
+      index_of(R_SPY_FRAME):     rd_data = csr.spy_frame;
+      index_of(R_SPY_STAT_BASE): rd_data = spy_stat_base;
+      index_of(R_PLAY_BASE):     rd_data = play_base;
+      index_of(R_PLAY_STRIDE):   rd_data = play_stride;
+      index_of(R_PLAY_LINES):    rd_data[LinesW-1:0] = play_lines;
+      index_of(R_PLAY_FRAMES):   rd_data[FramesW-1:0] = play_frames;
+      index_of(R_PLAY_PARK):     rd_data[ParkW-1:0] = play_park;
+      index_of(R_PLAY_FRAME):    rd_data = csr.play_frame;
+      default:                   ;
     endcase
   end
 

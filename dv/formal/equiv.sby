@@ -26,7 +26,7 @@ links = " ".join("rtl/etn_" + name + ".sv" for name in
                  ("pkg", "csr_if", "axi_rd_if", "load_if", "model_bank_if", "clock_gate"))
 units = {
     "model_loader": "rtl/etn_crc32.sv",
-    "regs": "rtl/etn_axil_sub.sv",
+    "regs": "rtl/etn_axil_sub.sv dv/formal/etn_ram_1r1w_words.sv",
 }
 output(f"read_slang --no-synthesis-define --top etn_equiv_{unit} {links} {units[unit]}"
        f" rtl/etn_{unit}.sv mutant/etn_{unit}_mutant.sv dv/formal/etn_equiv_{unit}.sv")

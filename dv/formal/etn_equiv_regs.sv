@@ -264,8 +264,10 @@ module etn_equiv_regs
   // ===========================================================================
   // Both versions power up in the same state. The relation is asserted in
   // every cycle as well, because the induction step needs it as invariant.
-  logic               same_state;
-  logic [CLASSES-1:0] same_total;
+  localparam int Rows = 10 + 2 * MAX_CLASSES;
+
+  logic            same_state;
+  logic [Rows-1:0] same_row;
 
   assign same_state = (u_original.u_axil.aw_held == u_mutant.u_axil.aw_held) &&
       (u_original.u_axil.w_held == u_mutant.u_axil.w_held) &&
@@ -280,14 +282,22 @@ module etn_equiv_regs
       (u_original.rw_word == u_mutant.rw_word) &&
       (u_original.rate_fresh == u_mutant.rate_fresh) &&
       (u_original.rate_left == u_mutant.rate_left) &&
-      (u_original.rate_seq == u_mutant.rate_seq) &&
-      (u_original.counts_valid == u_mutant.counts_valid) &&
-      (u_original.rate_count == u_mutant.rate_count) &&
-      (u_original.err_count == u_mutant.err_count) &&
-      (u_original.irq_status == u_mutant.irq_status) && (same_total == '1);
+      (u_original.rate_bank == u_mutant.rate_bank) &&
+      (u_original.slot == u_mutant.slot) &&
+      (u_original.slot_q == u_mutant.slot_q) &&
+      (u_original.read_counter_q == u_mutant.read_counter_q) &&
+      (u_original.read_fresh_q == u_mutant.read_fresh_q) &&
+      (u_original.read_pend_q == u_mutant.read_pend_q) &&
+      (u_original.read_sat_q == u_mutant.read_sat_q) &&
+      (u_original.u_counts.words == u_mutant.u_counts.words) &&
+      (u_original.u_counts.rdata == u_mutant.u_counts.rdata) &&
+      (u_original.u_count_copy.words == u_mutant.u_count_copy.words) &&
+      (u_original.u_count_copy.rdata == u_mutant.u_count_copy.rdata) &&
+      (u_original.irq_status == u_mutant.irq_status) && (same_row == '1);
 
-  for (genvar c = 0; c < CLASSES; c++) begin : g_class
-    assign same_total[c] = (u_original.g_rate[c].g_count.total == u_mutant.g_rate[c].g_count.total);
+  for (genvar r = 0; r < Rows; r++) begin : g_row
+    assign same_row[r] = (u_original.g_row[r].fresh == u_mutant.g_row[r].fresh) &&
+        (u_original.g_row[r].pend == u_mutant.g_row[r].pend);
   end
 
   always_comb begin

@@ -5,7 +5,10 @@
 module etn_regs_sva
   import etn_pkg::*;
 #(
-    localparam int Counters = 9  // ERR_SHORT to ERR_PLAY, then SPY_SKIPPED
+    localparam int Counters = 9,  // ERR_SHORT to ERR_PLAY, then SPY_SKIPPED
+    localparam int Rows = Counters + 1 + 2 * MAX_CLASSES,
+    localparam int RowW = $clog2(Rows),
+    localparam int PendW = $clog2(Rows + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -64,11 +67,26 @@ module etn_regs_sva
     input logic swap_done,
     input logic swap_err,
 
-    // counters and interrupt state
-    input logic [ERRCNT_W-1:0] err_count [Counters],
-    input logic [   IRQ_W-1:0] irq_status,
-    input logic [   IRQ_W-1:0] irq_enable,
-    input logic                irq
+    // rate window
+    input logic                   trig_valid,
+    input logic [MAX_CLASSES-1:0] trig_bits,
+    input logic                   rate_word,
+    input logic                   rate_end,
+    input logic                   rate_window_write,
+
+    // counter rows
+    input logic [ Rows-1:0] row_event,
+    input logic [ Rows-1:0] row_clear,
+    input logic [PendW-1:0] row_pend      [Rows],
+    input logic [ RowW-1:0] slot_q,
+    input logic             read_counter_q,
+    input logic             read_fresh_q,
+    input logic [PendW-1:0] read_pend_q,
+
+    // interrupt state
+    input logic [IRQ_W-1:0] irq_status,
+    input logic [IRQ_W-1:0] irq_enable,
+    input logic             irq
 );
 
   localparam logic [ERRCNT_W-1:0] CountMax = '1;
@@ -107,11 +125,14 @@ module etn_regs_sva
   logic [            IRQ_W-1:0] irq_event;
   logic [            IRQ_W-1:0] irq_w1c;
   logic [         Counters-1:0] count_event;
-  logic [         Counters-1:0] count_event_before;
   logic [         Counters-1:0] count_clear;
-  logic [         Counters-1:0] count_read;
   logic [Counters*ERRCNT_W-1:0] count_now;
-  logic [Counters*ERRCNT_W-1:0] count_before;
+  logic [                 31:0] rate_total          [MAX_CLASSES];
+  logic [                 31:0] rate_count          [MAX_CLASSES];
+  logic [                 31:0] rate_seq;
+  logic                         counter_read;
+  logic [                 31:0] counter_value;
+  logic [                 31:0] counter_expected;
 
   assign aw_hs = s_axil_awvalid && s_axil_awready;
   assign w_hs  = s_axil_wvalid && s_axil_wready;
@@ -350,105 +371,162 @@ module etn_regs_sva
   end
 
   // ---------------------------------------------------------------------------
-  // RC counters
+  // Counter model
   // ---------------------------------------------------------------------------
-  // Counters, clears and reads are module-level vectors, with registered
-  // copies of the cycle before. Verilator 5.052 gave wrong $past values for a
-  // net declared inside a generate block, so no property reads such a net.
+  // The counters are modelled here from their events and clears, and every
+  // counter read is checked against the model value at the start of its
+  // acceptance cycle
   always_comb begin
     for (int n = 0; n < Counters; n++) begin
-      count_now[ERRCNT_W*n+:ERRCNT_W] = err_count[n];
       count_clear[n] = commit && commit_addr[CSR_ADDR_W-1:2] == counter_index(n);
-      count_read[n] = ar_hs && s_axil_araddr[CSR_ADDR_W-1:2] == counter_index(n);
     end
   end
 
   always_ff @(posedge clk) begin
-    count_before       <= count_now;
-    count_event_before <= count_event;
+    for (int n = 0; n < Counters; n++) begin
+      if (!rst_n) count_now[ERRCNT_W*n+:ERRCNT_W] <= '0;
+      else if (count_clear[n]) count_now[ERRCNT_W*n+:ERRCNT_W] <= ERRCNT_W'(count_event[n]);
+      else if (count_event[n] && count_now[ERRCNT_W*n+:ERRCNT_W] != CountMax)
+        count_now[ERRCNT_W*n+:ERRCNT_W] <= count_now[ERRCNT_W*n+:ERRCNT_W] + 1'b1;
+    end
   end
 
-  for (genvar n = 0; n < Counters; n++) begin : g_count
-    a_reset :
-    assert property (@(posedge clk) !rst_n |=> count_now[ERRCNT_W*n+:ERRCNT_W] == '0);
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < MAX_CLASSES; c++) begin
+      if (!rst_n) begin
+        rate_total[c] <= '0;
+        rate_count[c] <= '0;
+      end else if (rate_end) begin
+        rate_total[c] <= '0;
+        rate_count[c] <= rate_total[c] + 32'(trig_bits[c]);
+      end else if (rate_window_write) begin
+        rate_total[c] <= '0;
+      end else if (rate_word && trig_bits[c]) begin
+        rate_total[c] <= rate_total[c] + 1'b1;
+      end
+    end
+  end
 
-    a_clear :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      count_clear[n] |=> count_now[ERRCNT_W*n+:ERRCNT_W] == ERRCNT_W'(count_event_before[n]));
+  always_ff @(posedge clk) begin
+    if (!rst_n) rate_seq <= '0;
+    else if (rate_end) rate_seq <= rate_seq + 1'b1;
+  end
 
-    a_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !count_clear[n] && count_event[n] && count_now[ERRCNT_W*n+:ERRCNT_W] != CountMax |=>
-        count_now[ERRCNT_W*n+:ERRCNT_W] == count_before[ERRCNT_W*n+:ERRCNT_W] + 1'b1);
+  always_comb begin
+    counter_read  = 1'b0;
+    counter_value = '0;
+    for (int n = 0; n < Counters; n++) begin
+      if (s_axil_araddr[CSR_ADDR_W-1:2] == counter_index(n)) begin
+        counter_read  = 1'b1;
+        counter_value = 32'(count_now[ERRCNT_W*n+:ERRCNT_W]);
+      end
+    end
+    if (s_axil_araddr[CSR_ADDR_W-1:2] == R_RATE_SEQ[CSR_ADDR_W-1:2]) begin
+      counter_read  = 1'b1;
+      counter_value = rate_seq;
+    end
+    for (int c = 0; c < MAX_CLASSES; c++) begin
+      if (s_axil_araddr[CSR_ADDR_W-1:2] == R_RATE_COUNT0[CSR_ADDR_W-1:2] + (CSR_ADDR_W - 2)'(c))
+      begin
+        counter_read  = 1'b1;
+        counter_value = rate_count[c];
+      end
+    end
+    counter_read = counter_read && ar_hs;
+  end
 
-    a_saturate :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !count_clear[n] && count_now[ERRCNT_W*n+:ERRCNT_W] == CountMax |=>
-        count_now[ERRCNT_W*n+:ERRCNT_W] == CountMax);
+  always_ff @(posedge clk) begin
+    if (ar_hs) counter_expected <= counter_value;
+  end
 
-    a_keep :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !count_clear[n] && !count_event[n] |=>
-        count_now[ERRCNT_W*n+:ERRCNT_W] == count_before[ERRCNT_W*n+:ERRCNT_W]);
+  a_window_end_word :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_end |-> rate_word && trig_valid);
 
-    a_read_old :
+  a_counter_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    counter_read |=> s_axil_rdata == counter_expected);
+
+  // A row with its fresh flag set and nothing pending reads zero
+  a_fresh_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && read_counter_q && read_fresh_q && read_pend_q == '0 |-> s_axil_rdata == '0);
+
+  // ---------------------------------------------------------------------------
+  // Pending increments
+  // ---------------------------------------------------------------------------
+  // Every row is written back once a round, before its pending count can
+  // overflow. Error rows hold up to Rows increments and rate rows three.
+  for (genvar r = 0; r < Rows; r++) begin : g_row
+    a_pend_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-      count_read[n] |=> s_axil_rdata == 32'(count_before[ERRCNT_W*n+:ERRCNT_W]));
+      row_event[r] && !row_clear[r] && slot_q != RowW'(r) |->
+        row_pend[r] < PendW'(r < Counters ? Rows : 3));
   end
 
 endmodule : etn_regs_sva
 
 bind etn_regs etn_regs_sva u_etn_regs_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_wstrb  (s_axil_wstrb),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .load_req      (csr.load_req),
-    .abort_req     (csr.abort_req),
-    .swap_req      (model_bank.swap_req),
-    .swap_with_load(model_bank.swap_with_load),
-    .swap_orbit    (model_bank.swap_orbit),
-    .load_wait     (model_bank.load_wait),
-    .active        (model_bank.active),
-    .valid         (model_bank.valid),
-    .swap_pending  (model_bank.swap_pending),
-    .swap_cause    (model_bank.swap_cause),
-    .load_done     (csr.load_done),
-    .load_err      (csr.load_err),
-    .err_short     (csr.err_short),
-    .err_long      (csr.err_long),
-    .err_late      (csr.err_late),
-    .err_missing   (csr.err_missing),
-    .err_extra     (csr.err_extra),
-    .err_stray     (csr.err_stray),
-    .err_orbit     (csr.err_orbit),
-    .play_miss     (csr.play_miss),
-    .spy_skip      (csr.spy_skip),
-    .spy_start     (csr.spy_start),
-    .spy_done      (csr.spy_done),
-    .spy_err       (csr.spy_err),
-    .play_start    (csr.play_start),
-    .play_done     (csr.play_done),
-    .play_err      (csr.play_err),
-    .swap_done     (model_bank.swap_done),
-    .swap_err      (model_bank.swap_err),
-    .err_count     (err_count),
-    .irq_status    (irq_status),
-    .irq_enable    (irq_enable),
-    .irq           (irq)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_axil_awaddr    (s_axil_awaddr),
+    .s_axil_awvalid   (s_axil_awvalid),
+    .s_axil_awready   (s_axil_awready),
+    .s_axil_wdata     (s_axil_wdata),
+    .s_axil_wstrb     (s_axil_wstrb),
+    .s_axil_wvalid    (s_axil_wvalid),
+    .s_axil_wready    (s_axil_wready),
+    .s_axil_bresp     (s_axil_bresp),
+    .s_axil_bvalid    (s_axil_bvalid),
+    .s_axil_bready    (s_axil_bready),
+    .s_axil_araddr    (s_axil_araddr),
+    .s_axil_arvalid   (s_axil_arvalid),
+    .s_axil_arready   (s_axil_arready),
+    .s_axil_rdata     (s_axil_rdata),
+    .s_axil_rresp     (s_axil_rresp),
+    .s_axil_rvalid    (s_axil_rvalid),
+    .s_axil_rready    (s_axil_rready),
+    .load_req         (csr.load_req),
+    .abort_req        (csr.abort_req),
+    .swap_req         (model_bank.swap_req),
+    .swap_with_load   (model_bank.swap_with_load),
+    .swap_orbit       (model_bank.swap_orbit),
+    .load_wait        (model_bank.load_wait),
+    .active           (model_bank.active),
+    .valid            (model_bank.valid),
+    .swap_pending     (model_bank.swap_pending),
+    .swap_cause       (model_bank.swap_cause),
+    .load_done        (csr.load_done),
+    .load_err         (csr.load_err),
+    .err_short        (csr.err_short),
+    .err_long         (csr.err_long),
+    .err_late         (csr.err_late),
+    .err_missing      (csr.err_missing),
+    .err_extra        (csr.err_extra),
+    .err_stray        (csr.err_stray),
+    .err_orbit        (csr.err_orbit),
+    .play_miss        (csr.play_miss),
+    .spy_skip         (csr.spy_skip),
+    .spy_start        (csr.spy_start),
+    .spy_done         (csr.spy_done),
+    .spy_err          (csr.spy_err),
+    .play_start       (csr.play_start),
+    .play_done        (csr.play_done),
+    .play_err         (csr.play_err),
+    .swap_done        (model_bank.swap_done),
+    .swap_err         (model_bank.swap_err),
+    .trig_valid       (csr.trig_valid),
+    .trig_bits        (csr.trig_bits),
+    .rate_word        (rate_word),
+    .rate_end         (rate_end),
+    .rate_window_write(wr_rate_window),
+    .row_event        (row_event),
+    .row_clear        (row_clear),
+    .row_pend         (row_pend),
+    .slot_q           (slot_q),
+    .read_counter_q   (read_counter_q),
+    .read_fresh_q     (read_fresh_q),
+    .read_pend_q      (read_pend_q),
+    .irq_status       (irq_status),
+    .irq_enable       (irq_enable),
+    .irq              (irq)
 );
