@@ -264,6 +264,8 @@ module etn_equiv_regs
   // ===========================================================================
   // Both versions power up in the same state. The relation is asserted in
   // every cycle as well, because the induction step needs it as invariant.
+  // A slot past the last row would read a word that the RAM model leaves
+  // free, so the slots are held in range as part of the state relation
   localparam int Rows = 10 + 2 * MAX_CLASSES;
 
   logic            same_state;
@@ -283,8 +285,8 @@ module etn_equiv_regs
       (u_original.rate_fresh == u_mutant.rate_fresh) &&
       (u_original.rate_left == u_mutant.rate_left) &&
       (u_original.rate_bank == u_mutant.rate_bank) &&
-      (u_original.slot == u_mutant.slot) &&
-      (u_original.slot_q == u_mutant.slot_q) &&
+      (u_original.slot == u_mutant.slot) && (u_original.slot < Rows) &&
+      (u_original.slot_q == u_mutant.slot_q) && (u_original.slot_q < Rows) &&
       (u_original.read_counter_q == u_mutant.read_counter_q) &&
       (u_original.read_fresh_q == u_mutant.read_fresh_q) &&
       (u_original.read_pend_q == u_mutant.read_pend_q) &&
