@@ -23,110 +23,72 @@ module etn_decision
 
   // Crossings whose labels are alive at once. The entry of crossing n may be
   // rewritten by a later crossing at the end of its decision cycle, which is
-  // safe because the entry is read within that cycle.
+  // after the entry was read.
   localparam int MetaAlive = (TScore - T_META + XingCycles - 1) / XingCycles;
   localparam int MetaIdxW = $clog2(MetaAlive);
   localparam int MetaSlots = 1 << MetaIdxW;
-
-  // ---------------------------------------------------------------------------
-  // Thresholds of both banks
-  // ---------------------------------------------------------------------------
-  logic               threshold_we;
-  logic [SCORE_W-1:0] threshold_set[MODEL_BANKS][CLASSES];
-
-  logic               unused_load;
-
-  assign threshold_we = load.we && (load.section == SEC_CONST1);
-  assign unused_load  = ^{load.index, load.group, load.row};
-
-  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
-    logic               threshold_clk;
-    logic [SCORE_W-1:0] threshold     [CLASSES];
-
-    etn_clock_gate u_threshold_gate (
-        .clk (clk),
-        .en  (threshold_we && (load.bank == 1'(b))),
-        .gclk(threshold_clk)
-    );
-
-    always_ff @(posedge threshold_clk) begin
-      for (int c = 0; c < CLASSES; c++) begin
-        threshold[c] <= load.data[CONST_THRESH+SCORE_W*c+:SCORE_W];
-      end
-    end
-
-    assign threshold_set[b] = threshold;
-  end
+  localparam int MetaW = $bits(xing_meta_t);
+  localparam int ThresholdW = SCORE_W * CLASSES;
 
   // ---------------------------------------------------------------------------
   // Crossing labels
   // ---------------------------------------------------------------------------
-  xing_meta_t meta_table [MetaSlots];
+  // The tag of the deciding crossing is stable from two cycles before score
+  // valid. The label RAM is read every cycle, so its read data holds the
+  // labels of that crossing from the cycle before score valid on.
   xing_meta_t labels;
   logic       unused_tag;
 
   assign unused_tag = ^{meta.tag[TAG_W-1:MetaIdxW], score.tag[TAG_W-1:MetaIdxW]};
 
-  for (genvar i = 0; i < MetaSlots; i++) begin : g_meta
-    logic       entry_we;
-    logic       entry_clk;
-    xing_meta_t entry;
-
-    assign entry_we = meta.valid && (meta.tag[MetaIdxW-1:0] == MetaIdxW'(i));
-
-    etn_clock_gate u_gate (
-        .clk (clk),
-        .en  (entry_we),
-        .gclk(entry_clk)
-    );
-
-    always_ff @(posedge entry_clk) begin
-      entry <= meta.meta;
-    end
-
-    assign meta_table[i] = entry;
-  end
-
-  // The tag of the deciding crossing is stable from two cycles before score
-  // valid, so the entry select is taken one-hot from a register, one AND-OR
-  // cell a bit.
-  logic [MetaSlots-1:0] label_hot;
-
-  always_ff @(posedge clk) begin
-    label_hot <= MetaSlots'(1) << score.tag[MetaIdxW-1:0];
-  end
-
-  always_comb begin
-    labels = '0;
-    for (int i = 0; i < MetaSlots; i++) begin
-      labels = labels | ({$bits(xing_meta_t) {label_hot[i]}} & meta_table[i]);
-    end
-  end
+  etn_ram_1r1w #(
+      .WORDS(MetaSlots),
+      .WIDTH(MetaW)
+  ) u_label_ram (
+      .clk  (clk),
+      .we   (meta.valid),
+      .waddr(meta.tag[MetaIdxW-1:0]),
+      .wdata(meta.meta),
+      .re   (1'b1),
+      .raddr(score.tag[MetaIdxW-1:0]),
+      .rdata(labels)
+  );
 
   // ---------------------------------------------------------------------------
-  // Thresholds of the crossing's bank
+  // Thresholds of both banks
   // ---------------------------------------------------------------------------
-  logic [MODEL_BANKS-1:0] decide_bank;
-  logic [    SCORE_W-1:0] threshold   [CLASSES];
-  logic                   unused_csr;
+  // The threshold RAM is read with the bank of the labels, one cycle behind
+  // them, so the thresholds of the deciding crossing are read out in its
+  // score valid cycle. A bank is written only after the threshold compare of
+  // its last crossing in flight.
+  logic                  threshold_we;
+  logic [ThresholdW-1:0] threshold_word;
+  logic [   SCORE_W-1:0] threshold      [CLASSES];
+  logic                  unused_load;
+  logic                  unused_csr;
 
-  // The labels of the deciding crossing are already stable a cycle before
-  // score.valid, so the one-hot bank select is taken from a register to keep
-  // the table lookup out of the compare path.
-  always_ff @(posedge clk) begin
-    decide_bank <= MODEL_BANKS'(1) << labels.model_bank;
-  end
+  assign threshold_we = load.we && (load.section == SEC_CONST1);
+  assign unused_load  = ^{load.index, load.group, load.row};
+  assign unused_csr   = csr.model_ok;
+
+  etn_ram_1r1w #(
+      .WORDS(MODEL_BANKS),
+      .WIDTH(ThresholdW)
+  ) u_threshold_ram (
+      .clk  (clk),
+      .we   (threshold_we),
+      .waddr(load.bank),
+      .wdata(load.data[CONST_THRESH+:ThresholdW]),
+      .re   (1'b1),
+      .raddr(labels.model_bank),
+      .rdata(threshold_word)
+  );
 
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      threshold[c] = '0;
-      for (int b = 0; b < MODEL_BANKS; b++) begin
-        threshold[c] = threshold[c] | ({SCORE_W{decide_bank[b]}} & threshold_set[b][c]);
-      end
+      threshold[c] = threshold_word[SCORE_W*c+:SCORE_W];
     end
   end
-
-  assign unused_csr = csr.model_ok;
 
   // ---------------------------------------------------------------------------
   // Class bits and prescale

@@ -26,6 +26,13 @@ module etn_latency_seq
   localparam int Stages = 1 + (T_RELEASE - 1 - TWord) / XingCycles;
   localparam int HeldW = WF_BANK + 1;
   localparam int PadW = WF_SEQ - HeldW;
+  localparam int EntryW = TAG_W + HeldW;
+
+  // The RAM slot of a word is the low bits of its tag. A word is read in
+  // phase 9 of the crossing before its release, and the next word of its
+  // slot arrives Slots crossings after it, which is after that read.
+  localparam int SlotW = $clog2(Stages);
+  localparam int Slots = 1 << SlotW;
 
   // Stage read in phase 9 for the release in the next phase 0
   localparam int Peek = (ShiftPhase == XingCycles - 1) ? Stages - 2 : Stages - 1;
@@ -38,20 +45,11 @@ module etn_latency_seq
   // Word stages
   // ---------------------------------------------------------------------------
   logic              shift;
-  logic              shift_clk;
   logic [Stages-1:0] held_valid;
-  logic [ HeldW-1:0] held_bits     [Stages];
-  logic [ TAG_W-1:0] held_tag      [Stages];
   logic              unused_inputs;
 
   assign unused_inputs = ^{timebase.bank, timebase.age, word_in.word[WORD_W-1:HeldW]};
   assign shift = timebase.locked && (timebase.phase == PHASE_W'(ShiftPhase));
-
-  etn_clock_gate u_shift_gate (
-      .clk (clk),
-      .en  (shift),
-      .gclk(shift_clk)
-  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -61,23 +59,40 @@ module etn_latency_seq
     end
   end
 
-  always_ff @(posedge shift_clk) begin
-    held_bits[0] <= word_in.word[HeldW-1:0];
-    held_tag[0]  <= word_in.tag;
-    for (int k = 1; k < Stages; k++) begin
-      held_bits[k] <= held_bits[k-1];
-      held_tag[k]  <= held_tag[k-1];
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Held words
+  // ---------------------------------------------------------------------------
+  logic              release_due;
+  logic [ SlotW-1:0] due_slot;
+  logic [EntryW-1:0] held_entry;
+  logic [ TAG_W-1:0] held_tag;
+  logic [ HeldW-1:0] held_bits;
+
+  assign due_slot = SlotW'(timebase.xseq - TAG_W'(ReleaseLag - 1));
+
+  etn_ram_1r1w #(
+      .WORDS(Slots),
+      .WIDTH(EntryW)
+  ) u_held_ram (
+      .clk  (clk),
+      .we   (shift && word_in.valid),
+      .waddr(word_in.tag[SlotW-1:0]),
+      .wdata({word_in.tag, word_in.word[HeldW-1:0]}),
+      .re   (release_due),
+      .raddr(due_slot),
+      .rdata(held_entry)
+  );
+
+  assign held_tag  = held_entry[HeldW+:TAG_W];
+  assign held_bits = held_entry[HeldW-1:0];
 
   // ---------------------------------------------------------------------------
   // Release
   // ---------------------------------------------------------------------------
-  logic release_due;
   logic release_q;
 
   assign release_due = timebase.locked && (timebase.phase == PHASE_W'(XingCycles - 1))
-      && held_valid[Peek] && (held_tag[Peek] == timebase.xseq - TAG_W'(ReleaseLag - 1));
+      && held_valid[Peek];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -90,10 +105,10 @@ module etn_latency_seq
   // trig_valid must read low in a cycle with rst_n low, which the register
   // alone cannot give, so reset gates it directly.
   assign word_out.valid = release_q && rst_n;
-  assign word_out.tag   = held_tag[Stages-1];
-  assign word_out.word  = {held_tag[Stages-1], PadW'(0), held_bits[Stages-1]};
+  assign word_out.tag   = held_tag;
+  assign word_out.word  = {held_tag, PadW'(0), held_bits};
 
   assign csr.trig_valid = word_out.valid;
-  assign csr.trig_bits  = held_bits[Stages-1][WF_TRIG+:MAX_CLASSES];
+  assign csr.trig_bits  = held_bits[WF_TRIG+:MAX_CLASSES];
 
 endmodule : etn_latency_seq

@@ -4,7 +4,8 @@
 
 // The bound checker etn_latency_seq_sva, read with FORMAL defined, holds the
 // timebase and word arrival rules and the release properties. The stage
-// invariants below let the induction close in a few cycles.
+// invariants below let the induction close in a few cycles. The held words
+// are read from etn_ram_1r1w_words, whose words are visible flops.
 module etn_latency_seq_proof
   import etn_pkg::*;
 #(
@@ -59,13 +60,17 @@ module etn_latency_seq_proof
   localparam int TWord = t_word(DEPTH, ENGINES);
   localparam int ShiftPhase = TWord % XING_CYCLES;
   localparam int ArriveLag = TWord / XING_CYCLES;
+  localparam int ReleaseLag = T_RELEASE / XING_CYCLES;
   localparam int Stages = 1 + (T_RELEASE - 1 - TWord) / XING_CYCLES;
+  localparam int SlotW = $clog2(Stages);
+  localparam int HeldW = WF_BANK + 1;
 
   logic                         settled = 1'b0;
   logic                         shifted;
   logic [Stages-1:0]            line;
   logic [Stages-1:0]            expect_valid;
   logic [Stages-1:0][TAG_W-1:0] expect_tag;
+  logic [Stages-1:0][TAG_W-1:0] slot_tag;
 
   always_ff @(posedge clk) begin
     settled <= 1'b1;
@@ -84,6 +89,7 @@ module etn_latency_seq_proof
         expect_valid[k] = line[k];
         expect_tag[k]   = xseq - TAG_W'(k + 1 + ArriveLag);
       end
+      slot_tag[k] = u_seq.u_held_ram.words[expect_tag[k][SlotW-1:0]][HeldW+:TAG_W];
     end
   end
 
@@ -97,7 +103,10 @@ module etn_latency_seq_proof
       assert (shifted || !u_seq.u_etn_latency_seq_sva.arrived);
       for (int k = 0; k < Stages; k++) begin
         assert (u_seq.held_valid[k] == expect_valid[k]);
-        assert (!u_seq.held_valid[k] || u_seq.held_tag[k] == expect_tag[k]);
+        assert (!u_seq.held_valid[k] || slot_tag[k] == expect_tag[k]);
+      end
+      if (phase == '0 && u_seq.release_q) begin
+        assert (u_seq.held_tag == xseq - TAG_W'(ReleaseLag));
       end
     end
   end

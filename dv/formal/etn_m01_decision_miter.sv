@@ -29,10 +29,6 @@ module etn_m01_decision_miter
     input logic                                    model_ok
 );
 
-  localparam int TScore = t_score(DEPTH, ENGINES);
-  localparam int MetaAlive = (TScore - T_META + XING_CYCLES - 1) / XING_CYCLES;
-  localparam int MetaSlots = 1 << $clog2(MetaAlive);
-
   // ---------------------------------------------------------------------------
   // Two decisions on one port, the scores differ while score valid is low
   // ---------------------------------------------------------------------------
@@ -123,48 +119,23 @@ module etn_m01_decision_miter
     if (first) begin
       assume (word_first.valid == word_second.valid);
       assume (word_first.word == word_second.word);
-      assume (u_first.decide_bank == u_second.decide_bank);
-      assume (u_first.label_hot == u_second.label_hot);
       assume (u_first.u_word_gate.en_latched == u_second.u_word_gate.en_latched);
+      assume (u_first.u_label_ram.words == u_second.u_label_ram.words);
+      assume (u_first.u_label_ram.rdata == u_second.u_label_ram.rdata);
+      assume (u_first.u_threshold_ram.words == u_second.u_threshold_ram.words);
+      assume (u_first.u_threshold_ram.rdata == u_second.u_threshold_ram.rdata);
     end
-    assert (u_first.decide_bank == u_second.decide_bank);
-    assert (u_first.label_hot == u_second.label_hot);
     assert (u_first.u_word_gate.en_latched == u_second.u_word_gate.en_latched);
-  end
-
-  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank_check
-    always_comb begin
-      if (first) begin
-        assume (u_first.g_bank[b].u_threshold_gate.en_latched
-            == u_second.g_bank[b].u_threshold_gate.en_latched);
-      end
-      assert (u_first.g_bank[b].u_threshold_gate.en_latched
-          == u_second.g_bank[b].u_threshold_gate.en_latched);
-    end
-
-    for (genvar c = 0; c < CLASSES; c++) begin : g_class
-      always_comb begin
-        if (first) assume (u_first.g_bank[b].threshold[c] == u_second.g_bank[b].threshold[c]);
-        assert (u_first.g_bank[b].threshold[c] == u_second.g_bank[b].threshold[c]);
-      end
-    end
+    assert (u_first.u_label_ram.words == u_second.u_label_ram.words);
+    assert (u_first.u_label_ram.rdata == u_second.u_label_ram.rdata);
+    assert (u_first.u_threshold_ram.words == u_second.u_threshold_ram.words);
+    assert (u_first.u_threshold_ram.rdata == u_second.u_threshold_ram.rdata);
   end
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_check
     always_comb begin
       if (first) assume (u_first.g_class[c].g_used.count == u_second.g_class[c].g_used.count);
       assert (u_first.g_class[c].g_used.count == u_second.g_class[c].g_used.count);
-    end
-  end
-
-  for (genvar i = 0; i < MetaSlots; i++) begin : g_meta_check
-    always_comb begin
-      if (first) begin
-        assume (u_first.g_meta[i].entry == u_second.g_meta[i].entry);
-        assume (u_first.g_meta[i].u_gate.en_latched == u_second.g_meta[i].u_gate.en_latched);
-      end
-      assert (u_first.g_meta[i].entry == u_second.g_meta[i].entry);
-      assert (u_first.g_meta[i].u_gate.en_latched == u_second.g_meta[i].u_gate.en_latched);
     end
   end
 

@@ -30,7 +30,8 @@ links = " ".join("rtl/etn_" + name + ".sv" for name in
 if task:
     output(f"read_slang -DFORMAL --no-synthesis-define --top etn_latency_seq_proof"
            f" -G ENGINES={value['e']} -G DEPTH={value['d']} {links}"
-           " rtl/sva/etn_latency_seq_sva.sv dv/formal/etn_latency_seq_proof.sv")
+           " dv/formal/etn_ram_1r1w_words.sv rtl/sva/etn_latency_seq_sva.sv"
+           " dv/formal/etn_latency_seq_proof.sv")
 --pycode-end--
 prep -top etn_latency_seq_proof
 

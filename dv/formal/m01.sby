@@ -52,7 +52,7 @@ elif kind == "reduce":
 elif kind == "decision":
     output(f"{read} --no-implicit-memories --top etn_m01_decision_miter"
            f" -G ENGINES={value['e']} -G DEPTH={value['d']} -G CLASSES={value['c']} {links}"
-           " rtl/etn_decision.sv dv/formal/etn_m01_decision_miter.sv")
+           " dv/formal/etn_ram_1r1w_words.sv rtl/etn_decision.sv dv/formal/etn_m01_decision_miter.sv")
 else:
     output(f"{read} --top etn_m01_leaf_check"
            f" -G FEATURES={value['f']} -G ENGINES=4 -G DEPTH={value['d']} -G CLASSES=1"

@@ -19,7 +19,7 @@ module etn_decision_sva
     input logic                           load_we,
     input img_section_e                   load_section,
     input logic                           load_bank,
-    input logic         [MODEL_BANKS-1:0] decide_bank,
+    input logic                           threshold_bank,
     input logic                           word_valid,
     input logic         [      TAG_W-1:0] word_tag,
     input logic         [     WORD_W-1:0] word
@@ -126,13 +126,20 @@ module etn_decision_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       past_valid && word_valid |-> word[WF_BANK] == expected_bank && word[WF_MODEL] == expected_model);
 
-  a_decide_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) score_valid |-> decide_bank == MODEL_BANKS'(1) << score_bank);
+  // The thresholds are read in the cycle before score valid
+  a_threshold_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && score_valid |-> $past(threshold_bank) == score_bank);
 
-  // The thresholds of a bank never change in the decision of one of its crossings
+  // The thresholds of a bank never change while they are read for one of
+  // its crossings, nor in its decision
   a_threshold_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       load_we && load_section == SEC_CONST1 |-> !(score_valid && score_bank == load_bank));
+
+  a_threshold_read_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_we && load_section == SEC_CONST1 |=> !(score_valid && score_bank == $past(load_bank)));
 
   if (CLASSES < MAX_CLASSES) begin : g_unused_classes
     a_unused_classes_zero :
@@ -158,7 +165,7 @@ bind etn_decision etn_decision_sva #(
     .load_we         (load.we),
     .load_section    (load.section),
     .load_bank       (load.bank),
-    .decide_bank     (decide_bank),
+    .threshold_bank  (labels.model_bank),
     .word_valid      (word.valid),
     .word_tag        (word.tag),
     .word            (word.word)
