@@ -22,54 +22,6 @@ module etn_score_reduce
   localparam logic [SCORE_W-1:0] ScoreMin = {1'b1, {(SCORE_W - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
-  // Model constants of both banks
-  // ---------------------------------------------------------------------------
-  logic               base_we;
-  logic               map_we;
-  logic [SCORE_W-1:0] base_set      [MODEL_BANKS][CLASSES];
-  logic [CLASS_W-1:0] slot_class_set[MODEL_BANKS][  SLOTS];
-
-  logic               unused_load;
-
-  assign base_we     = load.we && (load.section == SEC_CONST0);
-  assign map_we      = load.we && (load.section == SEC_CONST1);
-  assign unused_load = ^{load.index, load.group, load.row};
-
-  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
-    logic               base_clk;
-    logic               map_clk;
-    logic [SCORE_W-1:0] base      [CLASSES];
-    logic [CLASS_W-1:0] slot_class[  SLOTS];
-
-    etn_clock_gate u_base_gate (
-        .clk (clk),
-        .en  (base_we && (load.bank == 1'(b))),
-        .gclk(base_clk)
-    );
-
-    etn_clock_gate u_map_gate (
-        .clk (clk),
-        .en  (map_we && (load.bank == 1'(b))),
-        .gclk(map_clk)
-    );
-
-    always_ff @(posedge base_clk) begin
-      for (int c = 0; c < CLASSES; c++) begin
-        base[c] <= load.data[CONST_BASE+SCORE_W*c+:SCORE_W];
-      end
-    end
-
-    always_ff @(posedge map_clk) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        slot_class[s] <= load.data[CONST_MAP+CLASS_W*s+:CLASS_W];
-      end
-    end
-
-    assign base_set[b]       = base;
-    assign slot_class_set[b] = slot_class;
-  end
-
-  // ---------------------------------------------------------------------------
   // Adder tree
   // ---------------------------------------------------------------------------
   // The whole tree adds in one cycle and its sum, the narrowest point, is
@@ -114,21 +66,71 @@ module etn_score_reduce
   end
 
   // ---------------------------------------------------------------------------
+  // Model constants of both banks
+  // ---------------------------------------------------------------------------
+  // Both RAMs hold one word per bank. The class map is read every cycle with
+  // the bank of the leaf port, and the base scores once at slot 0 and held
+  // until the slot reaches the accumulators. A bank is written only while
+  // none of its crossings is summed.
+  localparam int BaseW = SCORE_W * CLASSES;
+  localparam int MapW = CLASS_W * SLOTS;
+
+  logic             base_we;
+  logic             map_we;
+  logic [BaseW-1:0] base_word;
+  logic [ MapW-1:0] map_word;
+  logic             unused_load;
+
+  assign base_we     = load.we && (load.section == SEC_CONST0);
+  assign map_we      = load.we && (load.section == SEC_CONST1);
+  assign unused_load = ^{load.index, load.group, load.row};
+
+  etn_ram_1r1w #(
+      .WORDS(MODEL_BANKS),
+      .WIDTH(BaseW)
+  ) u_base_ram (
+      .clk  (clk),
+      .we   (base_we),
+      .waddr(load.bank),
+      .wdata(load.data[CONST_BASE+:BaseW]),
+      .re   (leaf.valid && leaf.slot == '0),
+      .raddr(leaf.model_bank),
+      .rdata(base_word)
+  );
+
+  etn_ram_1r1w #(
+      .WORDS(MODEL_BANKS),
+      .WIDTH(MapW)
+  ) u_map_ram (
+      .clk  (clk),
+      .we   (map_we),
+      .waddr(load.bank),
+      .wdata(load.data[CONST_MAP+:MapW]),
+      .re   (1'b1),
+      .raddr(leaf.model_bank),
+      .rdata(map_word)
+  );
+
+  // ---------------------------------------------------------------------------
   // Slot control alongside the tree
   // ---------------------------------------------------------------------------
-  logic [CLASS_W-1:0] leaf_class;
+  logic [SLOT_W-1:0] slot_q;
+  logic [CLASS_W-1:0] slot_class;
   logic [Stages-1:0] pipe_valid;
-  logic [Stages-1:0] pipe_first[MODEL_BANKS];
+  logic [Stages-1:0] pipe_first;
   logic [Stages-1:0] pipe_last;
   logic [CLASS_W-1:0] pipe_class[Stages];
   logic [TAG_W-1:0] crossing_tag;
 
+  // Class of the slot in the first stage, from the map read in the cycle before
   always_comb begin
-    leaf_class = '0;
+    slot_class = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (leaf.slot == SLOT_W'(s)) leaf_class = slot_class_set[leaf.model_bank][s];
+      if (slot_q == SLOT_W'(s)) slot_class = map_word[CLASS_W*s+:CLASS_W];
     end
   end
+
+  assign pipe_class[0] = slot_class;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -139,11 +141,9 @@ module etn_score_reduce
   end
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < MODEL_BANKS; b++) begin
-      pipe_first[b] <= {pipe_first[b][Stages-2:0], leaf.slot == '0 && leaf.model_bank == 1'(b)};
-    end
-    pipe_last     <= {pipe_last[Stages-2:0], leaf.slot == SLOT_W'(SLOTS - 1)};
-    pipe_class[0] <= leaf_class;
+    slot_q     <= leaf.slot;
+    pipe_first <= {pipe_first[Stages-2:0], leaf.slot == '0};
+    pipe_last  <= {pipe_last[Stages-2:0], leaf.slot == SLOT_W'(SLOTS - 1)};
     for (int k = 1; k < Stages; k++) begin
       pipe_class[k] <= pipe_class[k-1];
     end
@@ -161,18 +161,19 @@ module etn_score_reduce
   // One adder serves the class of the slot. The selects of the last stage are
   // registered one-hot from the stage before, so each is one AND-OR term:
   // take (the slot's class takes its clamped sum), restart (another class of
-  // a slot 0 starts from the base of the bank), keep, and the start of the
-  // slot's class from its accumulator or from a base.
+  // a slot 0 starts from its base), keep, and the start of the slot's class
+  // from its accumulator or from its base.
   logic [   SumW-1:0] slot_sum;
   logic               next_valid;
   logic               next_first;
   logic [CLASSES-1:0] next_hit;
   logic [CLASSES-1:0] take;
   logic [CLASSES-1:0] keep;
-  logic [CLASSES-1:0] restart     [MODEL_BANKS];
+  logic [CLASSES-1:0] restart;
   logic [CLASSES-1:0] from_acc;
-  logic [CLASSES-1:0] from_base   [MODEL_BANKS];
-  logic [SCORE_W-1:0] acc_set     [    CLASSES];
+  logic [CLASSES-1:0] from_base;
+  logic [SCORE_W-1:0] base        [CLASSES];
+  logic [SCORE_W-1:0] acc_set     [CLASSES];
   logic [SCORE_W-1:0] class_start;
   logic [ TotalW-1:0] total;
   logic [SCORE_W-1:0] clamped;
@@ -181,34 +182,29 @@ module etn_score_reduce
   assign slot_sum   = sum_delay[Stages-1];
   assign next_valid = rst_n && pipe_valid[Stages-2];
 
+  assign next_first = pipe_first[Stages-2];
+
   always_comb begin
-    next_first = 1'b0;
-    for (int b = 0; b < MODEL_BANKS; b++) begin
-      next_first = next_first || pipe_first[b][Stages-2];
-    end
     for (int c = 0; c < CLASSES; c++) begin
       next_hit[c] = (pipe_class[Stages-2] == CLASS_W'(c));
+      base[c]     = base_word[SCORE_W*c+:SCORE_W];
     end
   end
 
   always_ff @(posedge clk) begin
-    take     <= {CLASSES{next_valid}} & next_hit;
-    keep     <= {CLASSES{!next_valid}} | (~next_hit & {CLASSES{!next_first}});
-    from_acc <= next_hit & {CLASSES{!next_first}};
-    for (int b = 0; b < MODEL_BANKS; b++) begin
-      restart[b]   <= ~next_hit & {CLASSES{next_valid && pipe_first[b][Stages-2]}};
-      from_base[b] <= next_hit & {CLASSES{pipe_first[b][Stages-2]}};
-    end
+    take      <= {CLASSES{next_valid}} & next_hit;
+    keep      <= {CLASSES{!next_valid}} | (~next_hit & {CLASSES{!next_first}});
+    from_acc  <= next_hit & {CLASSES{!next_first}};
+    restart   <= ~next_hit & {CLASSES{next_valid && next_first}};
+    from_base <= next_hit & {CLASSES{next_first}};
   end
 
   // Start of the slot's class
   always_comb begin
     class_start = '0;
     for (int c = 0; c < CLASSES; c++) begin
-      class_start = class_start | ({SCORE_W{from_acc[c]}} & acc_set[c]);
-      for (int b = 0; b < MODEL_BANKS; b++) begin
-        class_start = class_start | ({SCORE_W{from_base[b][c]}} & base_set[b][c]);
-      end
+      class_start = class_start | ({SCORE_W{from_acc[c]}} & acc_set[c])
+          | ({SCORE_W{from_base[c]}} & base[c]);
     end
   end
 
@@ -230,10 +226,8 @@ module etn_score_reduce
       logic [SCORE_W-1:0] acc_next;
 
       always_comb begin
-        acc_next = ({SCORE_W{take[c]}} & clamped) | ({SCORE_W{keep[c]}} & acc);
-        for (int b = 0; b < MODEL_BANKS; b++) begin
-          acc_next = acc_next | ({SCORE_W{restart[b][c]}} & base_set[b][c]);
-        end
+        acc_next = ({SCORE_W{take[c]}} & clamped) | ({SCORE_W{keep[c]}} & acc)
+            | ({SCORE_W{restart[c]}} & base[c]);
       end
 
       always_ff @(posedge clk) begin

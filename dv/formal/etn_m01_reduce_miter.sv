@@ -118,55 +118,23 @@ module etn_m01_reduce_miter
   // ---------------------------------------------------------------------------
   // Same power-up state
   // ---------------------------------------------------------------------------
-  logic [Stages-1:0] first_original[MODEL_BANKS];
-  logic [Stages-1:0] first_mutant  [MODEL_BANKS];
-  logic [Stages-1:0] any_first;
-
-  always_comb begin
-    any_first = '0;
-    for (int b = 0; b < MODEL_BANKS; b++) begin
-      any_first = any_first | first_original[b];
-    end
-  end
-
   always_comb begin
     if (first) begin
       assume (score_original.valid == score_mutant.valid);
       assume (u_original.pipe_valid == u_mutant.pipe_valid);
+      assume (u_original.pipe_first == u_mutant.pipe_first);
       assume (u_original.pipe_last == u_mutant.pipe_last);
+      assume (u_original.slot_q == u_mutant.slot_q);
       assume (u_original.crossing_tag == u_mutant.crossing_tag);
       assume (u_original.take == u_mutant.take);
       assume (u_original.keep == u_mutant.keep);
       assume (u_original.from_acc == u_mutant.from_acc);
-    end
-  end
-
-  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank_init
-    assign first_original[b] = u_original.pipe_first[b];
-    assign first_mutant[b]   = u_mutant.pipe_first[b];
-
-    always_comb begin
-      if (first) begin
-        assume (first_original[b] == first_mutant[b]);
-        assume (u_original.g_bank[b].u_base_gate.en_latched
-            == u_mutant.g_bank[b].u_base_gate.en_latched);
-        assume (u_original.g_bank[b].u_map_gate.en_latched
-            == u_mutant.g_bank[b].u_map_gate.en_latched);
-        assume (u_original.restart[b] == u_mutant.restart[b]);
-        assume (u_original.from_base[b] == u_mutant.from_base[b]);
-      end
-    end
-
-    for (genvar c = 0; c < CLASSES; c++) begin : g_class
-      always_comb begin
-        if (first) assume (u_original.g_bank[b].base[c] == u_mutant.g_bank[b].base[c]);
-      end
-    end
-
-    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-      always_comb begin
-        if (first) assume (u_original.g_bank[b].slot_class[s] == u_mutant.g_bank[b].slot_class[s]);
-      end
+      assume (u_original.restart == u_mutant.restart);
+      assume (u_original.from_base == u_mutant.from_base);
+      assume (u_original.u_base_ram.words == u_mutant.u_base_ram.words);
+      assume (u_original.u_base_ram.rdata == u_mutant.u_base_ram.rdata);
+      assume (u_original.u_map_ram.words == u_mutant.u_map_ram.words);
+      assume (u_original.u_map_ram.rdata == u_mutant.u_map_ram.rdata);
     end
   end
 
@@ -179,7 +147,7 @@ module etn_m01_reduce_miter
   for (genvar k = 0; k < Stages; k++) begin : g_stage_init
     always_comb begin
       if (first) begin
-        assume (u_original.pipe_class[k] == u_mutant.pipe_class[k]);
+        if (k > 0) assume (u_original.pipe_class[k] == u_mutant.pipe_class[k]);
         assume (u_original.sum_delay[k] == u_mutant.sum_delay[k]);
       end
     end
@@ -194,39 +162,23 @@ module etn_m01_reduce_miter
   // before the last, and the last stage then holds an idle slot 0.
   always_comb begin
     assert (u_original.pipe_valid == u_mutant.pipe_valid);
+    assert (u_original.pipe_first == u_mutant.pipe_first);
     assert (u_original.pipe_last == u_mutant.pipe_last);
+    assert (u_original.slot_q == u_mutant.slot_q);
     assert (u_original.crossing_tag == u_mutant.crossing_tag);
     assert (u_original.take == u_mutant.take);
     assert (u_original.keep == u_mutant.keep);
     assert (u_original.from_acc == u_mutant.from_acc);
+    assert (u_original.restart == u_mutant.restart);
+    assert (u_original.from_base == u_mutant.from_base);
+    assert (u_original.u_base_ram.words == u_mutant.u_base_ram.words);
+    assert (u_original.u_base_ram.rdata == u_mutant.u_base_ram.rdata);
+    assert (u_original.u_map_ram.words == u_mutant.u_map_ram.words);
+    assert (u_original.u_map_ram.rdata == u_mutant.u_map_ram.rdata);
     if (!first) begin
       assert (u_original.pipe_valid[0] == (last_rst_n && last_valid));
       assert (u_original.pipe_last[0] == (last_slot == LastSlot));
-    end
-  end
-
-  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank_check
-    always_comb begin
-      assert (first_original[b] == first_mutant[b]);
-      assert (u_original.g_bank[b].u_base_gate.en_latched
-          == u_mutant.g_bank[b].u_base_gate.en_latched);
-      assert (u_original.g_bank[b].u_map_gate.en_latched
-          == u_mutant.g_bank[b].u_map_gate.en_latched);
-      assert (u_original.restart[b] == u_mutant.restart[b]);
-      assert (u_original.from_base[b] == u_mutant.from_base[b]);
-      if (!first) assert (first_original[b][0] == (last_slot == '0 && last_bank == 1'(b)));
-    end
-
-    for (genvar c = 0; c < CLASSES; c++) begin : g_class
-      always_comb begin
-        assert (u_original.g_bank[b].base[c] == u_mutant.g_bank[b].base[c]);
-      end
-    end
-
-    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-      always_comb begin
-        assert (u_original.g_bank[b].slot_class[s] == u_mutant.g_bank[b].slot_class[s]);
-      end
+      assert (u_original.pipe_first[0] == (last_slot == '0));
     end
   end
 
@@ -244,13 +196,13 @@ module etn_m01_reduce_miter
   end
 
   // The valid stages fill from index 0 without gaps, and the stage behind
-  // the first valid one holds an idle slot 0 of either bank.
+  // the first valid one holds an idle slot 0.
   for (genvar k = 0; k + 1 < Stages; k++) begin : g_fill_check
     always_comb begin
       if (!first) begin
         assert (!u_original.pipe_valid[k+1] || u_original.pipe_valid[k]);
         assert (!u_original.pipe_valid[k] || u_original.pipe_valid[k+1]
-            || (any_first[k] && !u_original.pipe_last[k+1]));
+            || (u_original.pipe_first[k] && !u_original.pipe_last[k+1]));
       end
     end
   end

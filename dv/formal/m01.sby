@@ -47,7 +47,8 @@ if task is None:
     pass
 elif kind == "reduce":
     output(f"{read} --no-implicit-memories --top etn_m01_reduce_miter"
-           f" -G ENGINES={value['e']} -G CLASSES={value['c']} {links} rtl/etn_score_reduce.sv"
+           f" -G ENGINES={value['e']} -G CLASSES={value['c']} {links}"
+           " dv/formal/etn_ram_1r1w_words.sv rtl/etn_score_reduce.sv"
            " mutant/etn_score_reduce_m01.sv dv/formal/etn_m01_reduce_miter.sv")
 elif kind == "decision":
     output(f"{read} --no-implicit-memories --top etn_m01_decision_miter"

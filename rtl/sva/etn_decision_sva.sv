@@ -8,21 +8,21 @@ module etn_decision_sva
     parameter int CLASSES    = DEF_CLASSES,
     parameter int META_IDX_W = 2
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           score_valid,
-    input logic         [      TAG_W-1:0] score_tag,
-    input logic                           meta_valid,
-    input logic         [      TAG_W-1:0] meta_tag,
-    input logic                           meta_bank,
-    input logic                           meta_model_valid,
-    input logic                           load_we,
-    input img_section_e                   load_section,
-    input logic                           load_bank,
-    input logic                           threshold_bank,
-    input logic                           word_valid,
-    input logic         [      TAG_W-1:0] word_tag,
-    input logic         [     WORD_W-1:0] word
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      score_valid,
+    input logic         [ TAG_W-1:0] score_tag,
+    input logic                      meta_valid,
+    input logic         [ TAG_W-1:0] meta_tag,
+    input logic                      meta_bank,
+    input logic                      meta_model_valid,
+    input logic                      load_we,
+    input img_section_e              load_section,
+    input logic                      load_bank,
+    input logic                      threshold_bank,
+    input logic                      word_valid,
+    input logic         [ TAG_W-1:0] word_tag,
+    input logic         [WORD_W-1:0] word
 );
 
   localparam int MetaSlots = 1 << META_IDX_W;
@@ -128,8 +128,9 @@ module etn_decision_sva
 
   // The thresholds are read in the cycle before score valid
   a_threshold_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      past_valid && score_valid |-> $past(threshold_bank) == score_bank);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && score_valid |-> $past(
+      threshold_bank
+  ) == score_bank);
 
   // The thresholds of a bank never change while they are read for one of
   // its crossings, nor in its decision
@@ -139,7 +140,9 @@ module etn_decision_sva
 
   a_threshold_read_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_we && load_section == SEC_CONST1 |=> !(score_valid && score_bank == $past(load_bank)));
+      load_we && load_section == SEC_CONST1 |=> !(score_valid && score_bank == $past(
+      load_bank
+  )));
 
   if (CLASSES < MAX_CLASSES) begin : g_unused_classes
     a_unused_classes_zero :
