@@ -328,8 +328,11 @@ tag of a word that arrived since the last reset (``f_release_schedule``), its
 tag is xseq minus 9 (``f_release_tag``), and the rate counter strobe equals
 the word valid (``f_rate_mirror``). A word of crossing n therefore leaves 90
 cycles after phase 0 of crossing n, and no other word leaves. The model
-tables do not enter the sequencer. The induction closes with the stage
-invariants of dv/formal/etn_latency_seq_proof.sv. The five sizes give arrival
+tables do not enter the sequencer. The held words are read from
+dv/formal/etn_ram_1r1w_words.sv in place of the register-file RAM, and the
+induction closes with the stage invariants of
+dv/formal/etn_latency_seq_proof.sv, which include the tag of the RAM word of
+every valid stage. The five sizes give arrival
 phases 8, 0, 9, 2 and 4, which take both forms of the release read, and the
 reach task shows a release after 89 steps.
 
