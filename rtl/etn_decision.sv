@@ -35,10 +35,15 @@ module etn_decision
   // ---------------------------------------------------------------------------
   // The tag of the deciding crossing is stable from two cycles before score
   // valid. The label RAM is read every cycle, so its read data holds the
-  // labels of that crossing from the cycle before score valid on.
+  // labels of that crossing from the cycle before score valid on. A read of
+  // the entry written in the same cycle is skipped, because the macro does
+  // not define its data. That happens only in the decision cycle, after the
+  // labels were read.
   xing_meta_t labels;
+  logic       label_read;
   logic       unused_tag;
 
+  assign label_read = !(meta.valid && (meta.tag[MetaIdxW-1:0] == score.tag[MetaIdxW-1:0]));
   assign unused_tag = ^{meta.tag[TAG_W-1:MetaIdxW], score.tag[TAG_W-1:MetaIdxW]};
 
   etn_ram_1r1w #(
@@ -49,7 +54,7 @@ module etn_decision
       .we   (meta.valid),
       .waddr(meta.tag[MetaIdxW-1:0]),
       .wdata(meta.meta),
-      .re   (1'b1),
+      .re   (label_read),
       .raddr(score.tag[MetaIdxW-1:0]),
       .rdata(labels)
   );
@@ -60,16 +65,19 @@ module etn_decision
   // The threshold RAM is read with the bank of the labels, one cycle behind
   // them, so the thresholds of the deciding crossing are read out in its
   // score valid cycle. A bank is written only after the threshold compare of
-  // its last crossing in flight.
+  // its last crossing in flight, and a read of the bank being written is
+  // skipped.
   logic                  threshold_we;
+  logic                  threshold_read;
   logic [ThresholdW-1:0] threshold_word;
   logic [   SCORE_W-1:0] threshold      [CLASSES];
   logic                  unused_load;
   logic                  unused_csr;
 
-  assign threshold_we = load.we && (load.section == SEC_CONST1);
-  assign unused_load  = ^{load.index, load.group, load.row};
-  assign unused_csr   = csr.model_ok;
+  assign threshold_we   = load.we && (load.section == SEC_CONST1);
+  assign threshold_read = !(threshold_we && (load.bank == labels.model_bank));
+  assign unused_load    = ^{load.index, load.group, load.row};
+  assign unused_csr     = csr.model_ok;
 
   etn_ram_1r1w #(
       .WORDS(MODEL_BANKS),
@@ -79,7 +87,7 @@ module etn_decision
       .we   (threshold_we),
       .waddr(load.bank),
       .wdata(load.data[CONST_THRESH+:ThresholdW]),
-      .re   (1'b1),
+      .re   (threshold_read),
       .raddr(labels.model_bank),
       .rdata(threshold_word)
   );

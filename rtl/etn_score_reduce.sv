@@ -71,18 +71,21 @@ module etn_score_reduce
   // Both RAMs hold one word per bank. The class map is read every cycle with
   // the bank of the leaf port, and the base scores once at slot 0 and held
   // until the slot reaches the accumulators. A bank is written only while
-  // none of its crossings is summed.
+  // none of its crossings is summed, and a map read of the bank being
+  // written is skipped, because the macro does not define its data.
   localparam int BaseW = SCORE_W * CLASSES;
   localparam int MapW = CLASS_W * SLOTS;
 
   logic             base_we;
   logic             map_we;
+  logic             map_read;
   logic [BaseW-1:0] base_word;
   logic [ MapW-1:0] map_word;
   logic             unused_load;
 
   assign base_we     = load.we && (load.section == SEC_CONST0);
   assign map_we      = load.we && (load.section == SEC_CONST1);
+  assign map_read    = !(map_we && (load.bank == leaf.model_bank));
   assign unused_load = ^{load.index, load.group, load.row};
 
   etn_ram_1r1w #(
@@ -106,7 +109,7 @@ module etn_score_reduce
       .we   (map_we),
       .waddr(load.bank),
       .wdata(load.data[CONST_MAP+:MapW]),
-      .re   (1'b1),
+      .re   (map_read),
       .raddr(leaf.model_bank),
       .rdata(map_word)
   );
