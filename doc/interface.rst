@@ -111,6 +111,10 @@ be reset with the block, as AXI requires, so no response to an earlier request
 can arrive after reset. In the first cycle with ``rst_n`` high every port may
 accept a transfer.
 
+An AXI4-Lite write whose write cycle (section 10.1) is a cycle in which
+``rst_n`` is sampled low is lost, and so is an orbit marker whose pin cycle or
+marker cycle (section 3.2) is such a cycle.
+
 3.2 Timebase
 ------------
 

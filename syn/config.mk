@@ -43,6 +43,12 @@ export ADDER_MAP_FILE          :=
 export SYNTH_HIERARCHICAL      ?= 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 0
 
+# No buffer cells on wires that only pass a net between module ports. With
+# every unit kept as a module they came to about 1,000 cells, none of them
+# logic, and the flow's netlist readers take the plain assignments instead.
+# Placement adds the buffers that drive strength needs.
+export SYNTH_INSBUF            ?= 0
+
 # The AND-OR wrapper is inlined before the coarse passes, as canonicalize.tcl explains
 export SYNTH_CANONICALIZE_TCL   = $(ETN_ROOT)/syn/canonicalize.tcl
 
