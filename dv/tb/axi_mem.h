@@ -109,6 +109,7 @@ class AxiMem {
   void hold_beat(uint32_t addr) { hold_addr_ = addr; hold_on_ = true; hold_waiting_ = false; hold_release_ = UINT64_MAX; }
   void release_beat(uint64_t cycle) { hold_release_ = cycle; }
   bool beat_waiting() const { return hold_waiting_; }
+  void clear_hold() { hold_on_ = false; hold_waiting_ = false; hold_release_ = UINT64_MAX; }
 
   // contents
   void write_bytes(uint32_t addr, const uint8_t* data, size_t size);

@@ -23,9 +23,8 @@ constexpr int      kPlayLatency   = 100;
 constexpr uint32_t kPlayBase      = 0x50000050u;
 constexpr uint32_t kSpyBase       = 0x48000F50u;
 constexpr uint32_t kSpyStat       = 0x4F000000u;
-constexpr uint64_t kSettleCycles  = 30;
 constexpr int64_t  kReleaseCrossings = 10;  // a word leaves 9 crossings after its own
-constexpr uint64_t kRandomActions = 150;    // actions from which every kind must occur
+constexpr uint64_t kPollSpread  = 40;   // cycles between reads in a random wait, at most
 
 // Trigger word fields
 constexpr int kScoreLsb  = 0;
@@ -47,6 +46,23 @@ constexpr uint32_t kIrqSwap      = ETN_IRQ_SWAP_DONE | ETN_IRQ_SWAP_ERR;
 constexpr uint32_t kIrqLoad      = ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR;
 
 constexpr int beats() { return ETN_FEATURES / 8; }
+
+// Kinds of action of the random run
+enum RandomKind {
+  kLoads, kLoadsRefused, kAbortedLoads, kSwapsTaken, kSwapsRefused, kFarSwaps, kSwapAborts, kRunChanges,
+  kSwapsInLoad, kResets, kWaitAfterSwap, kSwapActivating, kAbortInWait, kAbortAtCommit, kBoundaryInLoad,
+  kLoadWithSwap, kMaskedBeforeLoad, kMaskedInLoad, kLoadActivating, kRunAtCommit, kBoundaryCommand, kResetInAction,
+  kRandomKinds
+};
+
+const char* const kRandomKindNames[kRandomKinds] = {
+    "loads",                "loads refused",          "loads aborted in their reads", "swaps taken",
+    "SWAPs refused",        "far swaps",              "swap aborts",                  "RUN changes",
+    "SWAPs in a load",      "resets",                 "LOADs waiting after a swap",   "SWAPs before an activation",
+    "ABORTs in a load wait", "ABORTs at a commit",    "boundaries in a refused LOAD", "LOADs with SWAP",
+    "masked words before the first load", "masked words during a load", "LOADs before an activation",
+    "RUN writes at a commit", "commands in a boundary cycle", "resets in a load or a pending swap",
+};
 
 }  // namespace
 
@@ -2001,173 +2017,746 @@ void Bench::test_bank() {
     // ===========================================================================
     // Long random run
     // ===========================================================================
-    // Loads, aborted loads, swaps with SWAP_ORBIT next, behind, far ahead or
-    // more than 2^31 behind, ABORTs, RUN changes and resets at random times.
-    // Each action is let settle before the next, so that its outcome follows
-    // from the account; the cycle-exact meetings are in the directed runs.
-    void test_random() {
-      int64_t total = static_cast<int64_t>(b.options_.crossings);
-      int64_t earlier = 0;
-      const char* const names[] = {"loads",  "loads refused",  "aborted loads", "swaps taken", "swaps refused",
-                                   "far swaps", "swap aborts", "RUN changes",  "SWAPs in a load", "resets"};
-      std::array<uint64_t, 10> done{};
-      std::array<int64_t, 10> first{};
-      first.fill(-1);
-      std::vector<std::vector<uint8_t>> pool = {b.image_, b.second_image_, extra_image(30)};
-      const uint32_t bases[] = {kThirdBase, kFourthBase};
-      uint32_t words = static_cast<uint32_t>(b.image_.size() / 16);
+    // Loads, aborts, SWAP_ORBIT writes, swaps, RUN changes and resets are placed
+    // at random cycles where they meet: a LOAD while the crossings of the bank
+    // a swap left are still in flight, a SWAP or a LOAD before an activation,
+    // an ABORT in the wait, the reads or the commit of a load and before or at
+    // the boundary of a pending swap, a LOAD in the last cycles before a
+    // boundary, RUN written around a commit, and resets in a load or with a
+    // swap pending. After a reset the stream may lock before the first load,
+    // so crossings take an invalid bank.
+    //
+    // The reference model gives every outcome. The bench compares every
+    // STATUS and IRQ_STATUS read, the irq pin and every word with it, and the
+    // words are scored again on the image their bank holds. Every kind of
+    // action must occur, so the choices favour the kinds not yet seen, and the
+    // run goes on past its length until all have occurred or three times that
+    // length has passed.
+    struct Commit {
+      uint64_t cycle;  // t + 2
+      int bank;
+      int image;
+    };
+    struct Command {
+      uint64_t at;
+      uint32_t bits;
+      bool toggle_run;
+      std::string what;
+    };
+    struct RandomPlan {
+      std::vector<Command> commands;  // CTRL writes
+      std::vector<Access> others;     // reads and other writes
+    };
 
-      begin_with_model();
-      while (earlier + b.crossing() < total) {
-        run_to(b.crossing() + 5 + static_cast<int64_t>(b.rng_() % 60));
-        for (uint64_t i = b.rng_() % kPhases; i > 0; --i) step();
+    std::vector<std::vector<uint8_t>> pool;
+    std::vector<Commit> commits;
+    std::map<int64_t, int> contexts;  // crossings that took an invalid bank, with their kind
+    std::array<uint64_t, kRandomKinds> done{};
+    std::array<int64_t, kRandomKinds> first_done{};
+    uint64_t random_begin = 0;
+    int armed_image = -1;
+    int running_image = -1;
+    int last_active = 0;
+    bool last_run = false;
+    uint64_t last_abort = UINT64_MAX;  // ABORT that ended a load
+    uint64_t words_masked = 0;
+    uint64_t words_unmodelled = 0;
+    uint64_t segments = 0;
+    size_t base_turn = 0;
+
+    // ---------------------------------------------------------------------------
+    // Choices
+    // ---------------------------------------------------------------------------
+    uint64_t pick(uint64_t range) { return range ? b.rng_() % range : 0; }
+    bool chance(uint64_t percent) { return b.rng_() % 100 < percent; }
+    bool missing(int kind) const { return done[static_cast<size_t>(kind)] == 0; }
+
+    uint64_t weight(uint64_t base, std::initializer_list<int> kinds) const {
+      for (int kind : kinds)
+        if (missing(kind)) return base * 8 + 8;
+      return base;
+    }
+
+    size_t choose(const std::vector<uint64_t>& weights) {
+      uint64_t sum = 0;
+      for (uint64_t item : weights) sum += item;
+      uint64_t roll = pick(sum);
+      for (size_t i = 0; i < weights.size(); ++i) {
+        if (roll < weights[i]) return i;
+        roll -= weights[i];
+      }
+      return 0;
+    }
+
+    void note(int kind) {
+      size_t index = static_cast<size_t>(kind);
+      if (done[index]++ == 0) first_done[index] = static_cast<int64_t>((b.cycle_ - random_begin) / kPhases);
+    }
+
+    bool run_now() const { return (b.rw_[ETN_CTRL] & ETN_CTRL_RUN) != 0; }
+    uint64_t gap() const { return write_gap(); }
+
+    // ABORT alone or with SWAP or LOAD, which it overrides
+    uint32_t abort_bits() {
+      uint64_t roll = pick(5);
+      return ETN_CTRL_ABORT | (roll == 0 ? ETN_CTRL_SWAP : roll == 1 ? ETN_CTRL_LOAD : 0u);
+    }
+
+    // ---------------------------------------------------------------------------
+    // Per cycle, after the model has stepped it
+    // ---------------------------------------------------------------------------
+    void observe() {
+      uint64_t c = b.cycle_ - 1;
+      const etn::RefModel& model = b.model_;
+      const etn::Milestones& marks = model.milestones();
+
+      const etn::Expected* released = b.checker_.released(c);
+      if (released) {
+        int64_t n = static_cast<int64_t>(released->seq);
+        modelled[n] = {released->bank, released->model_defined};
+        auto context = contexts.find(n);
+        if (context != contexts.end() && !released->model_defined) note(context->second);
+        contexts.erase(contexts.begin(), contexts.upper_bound(n));
+      }
+      if (!b.rst_n_) {
+        last_active = 0;
+        last_run = false;
+        return;
+      }
+
+      // crossings on an invalid bank
+      if (model.locked() && model.phase() == 0 && !model.bank_valid(model.active_bank())) {
+        if (marks.load_accept == UINT64_MAX)
+          contexts[crossing_at(c)] = kMaskedBeforeLoad;
+        else if (model.load_running())
+          contexts[crossing_at(c)] = kMaskedInLoad;
+      }
+
+      // loads
+      if (model.load_taken()) {
+        running_image = armed_image;
+        if (model.load_cause() == static_cast<int>(ETN_CAUSE_SWAP)) {
+          note(kLoadsRefused);
+        } else {
+          if (marks.load_start > c && marks.boundary != UINT64_MAX && c < marks.boundary + t_score) note(kWaitAfterSwap);
+          if (model.activating() || marks.activation == c) note(kLoadActivating);
+        }
+      }
+      if (marks.commit == c) {
+        commits.push_back({c, model.load_target(), running_image});
+        note(kLoads);
+      }
+      if (model.abort_acted() && marks.cancel != c) {
+        last_abort = c;
+        if (c > marks.load_accept && c <= marks.load_start) note(kAbortInWait);
+      }
+
+      // swaps
+      if (marks.cancel == c) note(kSwapAborts);
+      if (marks.refusal == c) {
+        switch (model.swap_cause()) {
+          case ETN_SWAP_LOAD_BUSY: note(kSwapsInLoad); break;
+          case ETN_SWAP_ACTIVATING: note(kSwapActivating); break;
+          case ETN_SWAP_WITH_LOAD: note(kLoadWithSwap); break;
+          default: note(kSwapsRefused); break;
+        }
+      }
+      if (marks.boundary == c) {
+        if (model.active_bank() != last_active) note(kSwapsTaken);
+        for (const AxilWrite& write : b.accepted_)
+          if (write.addr == ETN_CTRL && (write_effect(write, 0).command & (ETN_CTRL_SWAP | ETN_CTRL_ABORT)))
+            note(kBoundaryCommand);
+      }
+
+      bool running = run_now();
+      if (running != last_run) note(kRunChanges);
+      last_run = running;
+      last_active = model.active_bank();
+    }
+
+    // ---------------------------------------------------------------------------
+    // Plans of random accesses
+    // ---------------------------------------------------------------------------
+    bool fits(const RandomPlan& plan, uint64_t at) const {
+      for (const Command& command : plan.commands)
+        if (at + gap() > command.at && command.at + gap() > at) return false;
+      for (const Access& access : plan.others)
+        if (access.is_write && at + gap() > access.at && access.at + gap() > at) return false;
+      return true;
+    }
+
+    void add_command(RandomPlan& plan, uint64_t at, uint32_t bits, const std::string& what) {
+      plan.commands.push_back({at, bits, false, what});
+    }
+
+    void add_run_change(RandomPlan& plan, uint64_t from, uint64_t to) {
+      for (int attempt = 0; attempt < 4; ++attempt) {
+        uint64_t at = from + pick(to - from + 1);
+        if (!fits(plan, at)) continue;
+        plan.commands.push_back({at, 0, true, "RUN change"});
+        return;
+      }
+    }
+
+    void add_reads(RandomPlan& plan, uint64_t from, uint64_t to, int count) {
+      for (int i = 0; i < count; ++i) {
+        bool status = chance(70);
+        plan.others.push_back(read_at(from + pick(to - from + 1), status ? ETN_STATUS : ETN_IRQ_STATUS, 0, 0,
+                                      status ? "STATUS read" : "IRQ_STATUS read"));
+      }
+    }
+
+    uint64_t last_write(const RandomPlan& plan) const {
+      uint64_t last = 0;
+      for (const Command& command : plan.commands) last = std::max(last, command.at);
+      for (const Access& access : plan.others)
+        if (access.is_write) last = std::max(last, access.at);
+      return last;
+    }
+
+    // CTRL data follows the RUN changes in time order. Reads closer than two
+    // cycles to an earlier one are dropped, because the port takes one read
+    // at a time.
+    void execute(RandomPlan& plan, const std::string& label, const std::function<void()>& each_cycle = nullptr) {
+      std::stable_sort(plan.commands.begin(), plan.commands.end(),
+                       [](const Command& x, const Command& y) { return x.at < y.at; });
+      std::stable_sort(plan.others.begin(), plan.others.end(),
+                       [](const Access& x, const Access& y) { return x.at < y.at; });
+      std::vector<Access> accesses;
+      bool running = run_now();
+      for (const Command& command : plan.commands) {
+        if (command.toggle_run) running = !running;
+        uint32_t data = (b.rw_[ETN_CTRL] & kCtrlRw & ~ETN_CTRL_RUN) | (running ? ETN_CTRL_RUN : 0u) | command.bits;
+        accesses.push_back(write_at(command.at, ETN_CTRL, data, command.what));
+      }
+      uint64_t next_read = 0;
+      for (const Access& access : plan.others) {
+        if (!access.is_write && access.at < next_read) continue;
+        if (!access.is_write) next_read = access.at + 2;
+        accesses.push_back(access);
+      }
+      plan = RandomPlan{};
+      run_plan(accesses, label, each_cycle);
+    }
+
+    // ---------------------------------------------------------------------------
+    // Loads
+    // ---------------------------------------------------------------------------
+    // Image of the next LOAD in memory, in the model and in the load tracking,
+    // at a base other than that of the last load. The trailer beat of a load
+    // that is to run is held, so that its commit can be placed.
+    LoadSpec arm(bool refused, const std::string& label) {
+      const uint32_t bases[] = {kImageBase, kSecondBase, kThirdBase, kFourthBase};
+      LoadSpec spec = spec_of(pool[pick(pool.size())], bases[base_turn++ % 4], label);
+      if (refused) spec.forced_cause = ETN_CAUSE_SWAP;
+      prepare_load(spec);
+      armed_image = image_id(spec.image);
+      if (!refused) b.mem_.hold_beat(trailer_addr(spec));
+      return spec;
+    }
+
+    void write_load_regs(const LoadSpec& spec) {
+      b.write(ETN_MODEL_BASE, spec.base);
+      b.write(ETN_MODEL_LEN, static_cast<uint32_t>(spec.image.size()));
+    }
+
+    void end_load() {
+      b.finish_load();
+      b.mem_.clear_hold();
+    }
+
+    // a wait with STATUS and IRQ_STATUS read now and then, each compared with the model
+    void wait_reading(const std::function<bool()>& finished, const std::string& what) {
+      uint64_t start = b.cycle_;
+      uint64_t next = b.cycle_ + pick(kPollSpread);
+      while (!finished()) {
+        if (b.cycle_ - start > b.load_limit_) {
+          b.fail("watchdog: " + what + " not done in " + std::to_string(b.load_limit_) + " cycles");
+          throw RunAbort("watchdog");
+        }
+        if (b.cycle_ >= next && b.axil_.idle()) {
+          b.axil_.read(chance(70) ? ETN_STATUS : ETN_IRQ_STATUS);
+          next = b.cycle_ + 8 + pick(kPollSpread);
+        }
+        step();
+      }
+      idle_port();
+    }
+
+    // A load of the shadow from a LOAD at a random cycle, with SWAP in its
+    // write at times. RUN is cleared before it at times, so that its commit
+    // activates the bank.
+    void random_load() {
+      if (run_now() && chance(missing(kSwapActivating) || missing(kLoadActivating) ? 60 : 25)) set_run(false);
+      LoadSpec next = arm(false, "random load");
+      write_load_regs(next);
+      b.write(ETN_IRQ_STATUS, kIrqLoad);
+      RandomPlan plan;
+      uint64_t w = cycle_after(kPlanLead) + pick(kPhases);
+      bool with_swap = chance(missing(kLoadWithSwap) ? 60 : 20);
+      add_command(plan, w, ETN_CTRL_LOAD | (with_swap ? ETN_CTRL_SWAP : 0u), with_swap ? "LOAD with SWAP" : "LOAD");
+      add_reads(plan, w - 1, w + 6, 3);
+      if (chance(15)) add_run_change(plan, w + gap(), w + 40);
+      execute(plan, next.label);
+      load_body(next);
+    }
+
+    // From a LOAD taken: actions at random beats of the reads, then the
+    // trailer released at a planned cycle t with an action around the commit
+    void load_body(const LoadSpec& spec) {
+      uint64_t words = spec.image.size() / 16;
+      uint64_t beats = 0;
+      for (uint64_t action = pick(3); action > 0; --action) {
+        beats += 1 + pick((words - beats) / 2);
+        if (beats + 2 >= words) break;
+        wait_reading([&] { return b.mem_.loader_beats() >= beats || !b.load_running_; }, spec.label + ": loader beats");
+        if (!b.load_running_) break;
+        enum { kSwapIn, kRunIn, kLoadIn, kAbortIn, kResetIn };
+        size_t choice = choose({weight(3, {kSwapsInLoad}), weight(2, {kRunChanges}), 1, weight(2, {kAbortedLoads}),
+                                weight(1, {kResetInAction})});
+        if (choice == kSwapIn) b.write(ETN_SWAP_ORBIT, orbit_now() + 1);
+        if (choice == kResetIn) {
+          random_reset();
+          return;
+        }
+        RandomPlan plan;
+        uint64_t w = cycle_after(kPlanLead) + pick(kPhases);
+        switch (choice) {
+          case kSwapIn: add_command(plan, w, ETN_CTRL_SWAP, "SWAP in a load"); break;
+          case kRunIn: plan.commands.push_back({w, 0, true, "RUN change in a load"}); break;
+          case kLoadIn: add_command(plan, w, ETN_CTRL_LOAD, "LOAD in a load"); break;
+          default: add_command(plan, w, abort_bits(), "ABORT in the reads"); break;
+        }
+        add_reads(plan, w - 1, w + 6, 3);
+        execute(plan, spec.label);
+        if (choice == kAbortIn) {
+          b.mem_.clear_hold();
+          if (last_abort == w) note(kAbortedLoads);
+          end_load();
+          return;
+        }
+      }
+      commit_phase(spec);
+    }
+
+    // Trailer beat at the pins in cycle t, commit at the end of t + 2 and
+    // activation in cycle a when RUN or the active bank's valid bit allows it
+    void commit_phase(const LoadSpec& spec) {
+      wait_reading([&] { return b.mem_.beat_waiting() || !b.load_running_; }, spec.label + ": trailer beat held");
+      if (!b.load_running_) {
+        end_load();
+        return;
+      }
+      bool activates = !run_now() || !b.model_.bank_valid(b.model_.active_bank());
+      enum { kQuiet, kAbortAt, kRunAt, kSwapAt, kSwapBefore, kLoadBefore };
+      size_t option = choose({2, weight(2, {kAbortAtCommit}), weight(2, {kRunAtCommit}), weight(1, {kSwapsInLoad}),
+                              activates ? weight(2, {kSwapActivating}) : 0,
+                              activates ? weight(2, {kLoadActivating}) : 0});
+      LoadSpec next;
+      if (option == kLoadBefore) {
+        const uint32_t bases[] = {kImageBase, kSecondBase, kThirdBase, kFourthBase};
+        next = spec_of(pool[pick(pool.size())], bases[base_turn++ % 4], "LOAD before an activation");
+        write_load_regs(next);
+      }
+
+      uint64_t t = cycle_after(kHoldAhead) + pick(kPhases);
+      uint64_t a = activation_cycle(t);
+      b.mem_.release_beat(t);
+      RandomPlan plan;
+      add_reads(plan, t, a + 4, 4);
+      uint64_t at = 0;
+      switch (option) {
+        case kAbortAt:
+          at = t + pick(4);
+          add_command(plan, at, abort_bits(), "ABORT at the commit");
+          break;
+        case kRunAt:
+          at = t + 1 + pick(3);
+          plan.commands.push_back({at, 0, true, "RUN at the commit"});
+          break;
+        case kSwapAt:
+          at = t + 2;
+          add_command(plan, at, ETN_CTRL_SWAP, "SWAP in the commit cycle");
+          break;
+        case kSwapBefore:
+          at = t + 3 + pick(a - t - 2);
+          add_command(plan, at, ETN_CTRL_SWAP, "SWAP before the activation");
+          break;
+        case kLoadBefore:
+          at = t + 3 + pick(a - t - 2);
+          add_command(plan, at, ETN_CTRL_LOAD, "LOAD before the activation");
+          plan.others.push_back(write_at(at + gap(), ETN_IRQ_STATUS, kIrqLoad, "LOAD bits cleared"));
+          add_reads(plan, at + 1, at + 8, 2);
+          break;
+        default:
+          break;
+      }
+
+      // The next image is given when the commit has been made and before its
+      // LOAD, because the load tracking holds one load at a time.
+      std::function<void()> each_cycle;
+      if (option == kLoadBefore)
+        each_cycle = [&] {
+          if (b.cycle_ != t + 3) return;
+          check_trailer(t, spec.label);
+          prepare_load(next);
+          armed_image = image_id(next.image);
+          b.mem_.hold_beat(trailer_addr(next));
+        };
+      execute(plan, spec.label, each_cycle);
+      if (option != kLoadBefore) check_trailer(t, spec.label);
+      if (option == kAbortAt) note(kAbortAtCommit);
+      if (option == kRunAt && b.model_.milestones().commit == t + 2) note(kRunAtCommit);
+      if (option == kLoadBefore && b.load_running_) {
+        load_body(next);
+        return;
+      }
+      end_load();
+    }
+
+    // ---------------------------------------------------------------------------
+    // Swaps
+    // ---------------------------------------------------------------------------
+    // SWAP_ORBIT next, behind, far ahead or more than 2^31 behind, and a SWAP
+    // at a random cycle of the orbit. A swap due at the next boundary meets an
+    // ABORT, a SWAP, a LOAD or a reset before or at its boundary, and may be
+    // followed by a LOAD while crossings of the old bank are in flight.
+    void random_swap() {
+      bool shadow = b.model_.bank_valid(1 - b.model_.active_bank());
+      enum { kNext, kBehind, kFar, kHalf };
+      size_t form = choose({weight(6, {kSwapsTaken, kBoundaryCommand, kBoundaryInLoad, kWaitAfterSwap, kAbortInWait,
+                                       kSwapAborts}),
+                            1, weight(2, {kFarSwaps}), weight(1, {kFarSwaps})});
+      uint32_t orbit = orbit_now();
+      const uint32_t values[] = {orbit + 1, orbit - static_cast<uint32_t>(pick(3)), orbit + kFarAhead,
+                                 orbit - kHalfRange - 5};
+      b.write(ETN_SWAP_ORBIT, values[form]);
+      b.write(ETN_IRQ_STATUS, kIrqLoad);
+
+      uint64_t w = cycle_after(kPlanLead) + pick(kBankOrbit * kPhases);
+      uint64_t due = boundary(static_cast<uint32_t>(crossing_at(w) / kBankOrbit) + 1);
+      RandomPlan plan;
+      add_command(plan, w, ETN_CTRL_SWAP, "SWAP");
+      add_reads(plan, w - 1, w + 4, 2);
+      if (!shadow) {
+        if (chance(20)) add_run_change(plan, w + gap(), w + 40);
+        execute(plan, "SWAP with no valid shadow");
+        return;
+      }
+      if (form >= kFar) {
+        far_swap(plan, w);
+        return;
+      }
+
+      enum { kQuiet, kAbortBefore, kAbortAt, kSwapAt, kSwapBefore, kLoadBefore, kResetBefore };
+      size_t option = choose({2, weight(2, {kSwapAborts}), weight(1, {kBoundaryCommand}), weight(1, {kBoundaryCommand}),
+                              weight(1, {kSwapsRefused}), weight(2, {kBoundaryInLoad}), weight(1, {kResetInAction})});
+      uint64_t first = w + gap();
+      if ((option == kAbortBefore || option == kSwapBefore) && first >= due) option = kQuiet;
+      if (option == kLoadBefore && first + 2 > due) option = kQuiet;
+      if (option == kResetBefore && w + 8 > due) option = kQuiet;
+      uint64_t at = 0;
+      LoadSpec refused;
+      switch (option) {
+        case kAbortBefore:
+          at = first + pick(due - first);
+          add_command(plan, at, abort_bits(), "ABORT of the pending swap");
+          break;
+        case kAbortAt:
+          at = due;
+          add_command(plan, at, abort_bits(), "ABORT in the boundary cycle");
+          break;
+        case kSwapAt:
+          at = due;
+          add_command(plan, at, ETN_CTRL_SWAP, "SWAP in the boundary cycle");
+          break;
+        case kSwapBefore:
+          at = first + pick(due - first);
+          add_command(plan, at, ETN_CTRL_SWAP, "SWAP with a swap pending");
+          break;
+        case kLoadBefore:
+          at = due - pick(3);
+          refused = arm(true, "LOAD before the boundary");
+          add_command(plan, at, ETN_CTRL_LOAD, refused.label);
+          break;
+        default:
+          break;
+      }
+      if (option != kResetBefore) add_reads(plan, due - 2, due + 4, 3);
+
+      // LOAD in the wait after the swap, and at times an ABORT in that wait.
+      // The bank the swap left was last taken by the crossing of cycle
+      // due - 10, so the load starts in s = due - 10 + T_SCORE + 1.
+      bool follow = (option == kQuiet || option == kAbortAt || option == kSwapAt || option == kSwapBefore) &&
+                    chance(missing(kWaitAfterSwap) || missing(kAbortInWait) ? 80 : 30);
+      uint64_t s = due - kPhases + static_cast<uint64_t>(t_score) + 1;
+      uint64_t from = std::max(due + 1, last_write(plan) + gap());
+      LoadSpec spec;
+      bool abort_wait = false;
+      if (follow && from < s) {
+        uint64_t y = from + pick(std::min<uint64_t>(s - from, 2 * kPhases));
+        spec = arm(false, "LOAD after a swap");
+        write_load_regs(spec);
+        add_command(plan, y, ETN_CTRL_LOAD, spec.label);
+        add_reads(plan, y + 1, s + 4, 4);
+        if (y + gap() <= s && chance(missing(kAbortInWait) ? 70 : 30)) {
+          abort_wait = true;
+          add_command(plan, y + gap() + pick(s - y - gap() + 1), abort_bits(), "ABORT in the wait");
+        }
+      } else {
+        follow = false;
+      }
+      if (option != kResetBefore && chance(20)) add_run_change(plan, w + gap(), due + 20);
+
+      execute(plan, "swap due at cycle " + std::to_string(due));
+      if (option == kLoadBefore) {
+        if (b.model_.milestones().boundary == due && b.model_.milestones().load_accept == at) note(kBoundaryInLoad);
+        end_load();
+      }
+      if (option == kResetBefore) {
+        uint64_t reset_at = w + 6 + pick(due - w - 5);
+        while (b.cycle_ < reset_at) step();
+        random_reset();
+        return;
+      }
+      if (!follow) return;
+      if (abort_wait || !b.load_running_) {
+        end_load();
+        return;
+      }
+      load_body(spec);
+    }
+
+    // A swap far ahead stays pending over boundaries until an ABORT, and
+    // meets a SWAP, a refused LOAD, an ABORT in a boundary cycle or a reset
+    void far_swap(RandomPlan& plan, uint64_t w) {
+      uint64_t end = w + gap() + kPhases + pick(2 * kBankOrbit * kPhases);
+      bool with_load = chance(missing(kLoadsRefused) ? 60 : 25);
+      if (chance(30)) {
+        uint64_t at = w + gap() + pick(end - w - gap());
+        if (fits(plan, at)) add_command(plan, at, ETN_CTRL_SWAP, "SWAP with a far swap pending");
+      }
+      if (with_load) {
+        uint64_t at = w + gap() + pick(end - w - gap());
+        if (fits(plan, at)) {
+          LoadSpec refused = arm(true, "LOAD with a far swap pending");
+          add_command(plan, at, ETN_CTRL_LOAD, refused.label);
+          add_reads(plan, at + 1, at + 5, 2);
+        } else {
+          with_load = false;
+        }
+      }
+      if (chance(20)) add_run_change(plan, w + gap(), end);
+      bool reset = chance(missing(kResetInAction) ? 30 : 8);
+      uint64_t abort_at = std::max(end, last_write(plan) + gap());
+      uint64_t boundary_at = boundary(static_cast<uint32_t>(crossing_at(w) / kBankOrbit) + 1);
+      if (!reset && chance(30) && boundary_at > last_write(plan) + gap()) abort_at = boundary_at;
+      if (!reset) {
+        add_command(plan, abort_at, abort_bits(), "ABORT of a far swap");
+        add_reads(plan, abort_at - 1, abort_at + 4, 2);
+      }
+      add_reads(plan, w + 1, abort_at, 4);
+      execute(plan, "far swap");
+      if (b.model_.milestones().swap_accept == w) note(kFarSwaps);
+      if (with_load) end_load();
+      if (reset) random_reset();
+    }
+
+    // ---------------------------------------------------------------------------
+    // RUN, resets and the start after a reset
+    // ---------------------------------------------------------------------------
+    void random_run_change() {
+      RandomPlan plan;
+      uint64_t w = cycle_after(kPlanLead) + pick(kBankOrbit * kPhases);
+      plan.commands.push_back({w, 0, true, "RUN change"});
+      add_reads(plan, w - 1, w + 4, 2);
+      execute(plan, "RUN change");
+    }
+
+    void random_reset() {
+      idle_port();
+      bool busy = b.model_.load_running() || b.model_.swap_pending() || b.model_.activating();
+      check_random_words("before reset");
+      b.reset(2 + static_cast<int>(pick(8)));
+      b.checker_.capture(0);
+      after_reset();
+      commits.clear();
+      contexts.clear();
+      b.mem_.clear_hold();
+      note(kResets);
+      if (busy) note(kResetInAction);
+      restart();
+    }
+
+    // The stream locks before the first load at times, so that its crossings
+    // and those of the load take invalid bank 0 and their words are masked.
+    // The first commit activates its bank.
+    void restart() {
+      b.write(ETN_ORBIT_LEN, kBankOrbit);
+      b.write(ETN_IRQ_ENABLE, kIrqSwap | kIrqLoad);
+      bool lock_first = segments++ == 0 || chance(missing(kMaskedBeforeLoad) || missing(kMaskedInLoad) ? 90 : 50);
+      if (chance(50)) set_run(true);
+      if (lock_first) {
+        start_stream();
+        run_to(1 + static_cast<int64_t>(pick(30)));
+      }
+      random_load();
+      if (!locked) {
+        if (!run_now() && chance(70)) set_run(true);
+        start_stream();
+      }
+    }
+
+    // ---------------------------------------------------------------------------
+    // Words
+    // ---------------------------------------------------------------------------
+    int image_at(int bank, uint64_t cycle) const {
+      int image = -1;
+      for (const Commit& commit : commits)
+        if (commit.bank == bank && commit.cycle < cycle) image = commit.image;
+      return image;
+    }
+
+    // Every word against the bank and MODEL of the reference model, and the
+    // words with MODEL set scored on the image last committed into their bank
+    void check_random_words(const std::string& segment) {
+      const auto& observed = b.checker_.observed();
+      uint64_t before = words_checked;
+      uint64_t scored_before = words_scored;
+      uint64_t masked_before = words_masked;
+      for (size_t index = 0; index < observed.size(); ++index) {
+        if (!observed[index].first) continue;
+        int64_t n = static_cast<int64_t>(index);
+        const auto& word = observed[index].second;
+        auto reference = modelled.find(n);
+        if (reference == modelled.end()) {
+          ++words_unmodelled;
+          continue;
+        }
+        int bank = static_cast<int>(Checker::field(word, kBankBit, 1));
+        bool model = Checker::field(word, kModelBit, 1) != 0;
+        ++words_checked;
+        ++words_of_bank[static_cast<size_t>(bank)];
+        if (bank != reference->second.first || model != reference->second.second)
+          word_fault(n, "BANK " + std::to_string(bank) + " MODEL " + std::to_string(model) + ", the reference model " +
+                            "gives bank " + std::to_string(reference->second.first) + " MODEL " +
+                            std::to_string(reference->second.second));
+        if (!reference->second.second) {
+          ++words_masked;
+          continue;
+        }
+        int image = image_at(reference->second.first, cycle0(n));
+        if (image < 0) {
+          word_fault(n, "MODEL set, but no commit into bank " + std::to_string(reference->second.first));
+          continue;
+        }
+        std::vector<int16_t> features(ETN_FEATURES, 0);
+        if (Checker::field(word, kStatusLsb, 3) == etn::kStatusValid)
+          features = b.events_.lines()[b.stream_.line_of(n)].features;
+        const etn::RefModel& scorer = *scorers[static_cast<size_t>(image)];
+        std::array<int32_t, 4> scores = scorer.scores(features);
+        ++words_scored;
+        for (int c = 0; c < 4; ++c) {
+          uint64_t seen = Checker::field(word, kScoreLsb + 18 * c, 18);
+          uint64_t want = static_cast<uint32_t>(scores[static_cast<size_t>(c)]) & 0x3FFFFu;
+          if (seen != want)
+            word_fault(n, "SCORE" + std::to_string(c) + " " + hex(seen) + ", image " + std::to_string(image) +
+                              " of bank " + std::to_string(bank) + " gives " + hex(want));
+        }
+        if (Checker::field(word, kClassLsb, 4) != scorer.class_bits(scores))
+          word_fault(n, "CLASS " + hex(Checker::field(word, kClassLsb, 4)) + ", image " + std::to_string(image) +
+                            " gives " + hex(scorer.class_bits(scores)));
+      }
+      std::printf("note: bank_random: %s: %llu words against the reference model's bank and MODEL, %llu scored on "
+                  "the image of their bank, %llu masked by an invalid bank\n",
+                  segment.c_str(), static_cast<unsigned long long>(words_checked - before),
+                  static_cast<unsigned long long>(words_scored - scored_before),
+                  static_cast<unsigned long long>(words_masked - masked_before));
+    }
+
+    // ---------------------------------------------------------------------------
+    // Run
+    // ---------------------------------------------------------------------------
+    void test_random() {
+      struct Unhook {
+        Bench& bench;
+        ~Unhook() { bench.after_cycle_ = nullptr; }
+      } unhook{b};
+      b.after_cycle_ = [this] { observe(); };
+      b.irq_check_ = true;
+      pool = {b.image_, b.second_image_, extra_image(30), extra_image(31)};
+      first_done.fill(-1);
+      random_begin = b.cycle_;
+      uint64_t length = b.options_.crossings * kPhases;
+      measure_lag();
+      restart();
+
+      while (true) {
+        uint64_t elapsed = b.cycle_ - random_begin;
+        bool all = std::none_of(done.begin(), done.end(), [](uint64_t count) { return count == 0; });
+        if (elapsed >= length && (all || elapsed >= 3 * length)) break;
+        run_to(b.crossing() + 1 + static_cast<int64_t>(pick(12)));
+        for (uint64_t i = pick(kPhases); i > 0; --i) step();
         idle_port();
-        LoadSpec spec = spec_of(pool[b.rng_() % pool.size()], bases[b.rng_() % 2], "random load");
-        std::string label;
-        uint64_t pick = b.rng_() % 10;
-        if (pending && b.rng_() % 2) pick = 0;
-        switch (pick) {
-          case 0:
-          case 1:
-            if (pending) {
-              label = "LOAD with a swap pending";
-              spec.forced_cause = ETN_CAUSE_SWAP;
-              spec.label = label;
-              stage_load(spec);
-              b.write(ETN_CTRL, ctrl(ETN_CTRL_LOAD));
-              b.finish_load();
-              if (b.mem_.loader_requests()) b.fail(label + ": reads issued");
-              ++done[1];
-            } else {
-              label = "load of the shadow";
-              load_shadow(spec);
-              ++done[0];
-            }
-            break;
-          case 2:
-            if (pending) break;
-            {
-              label = "aborted load";
-              spec.forced_cause = ETN_CAUSE_ABORT;
-              spec.label = label;
-              int target = 1 - active;
-              b.begin_load(spec);
-              loaded(target, b.load_cycle_);
-              uint64_t beats = b.rng_() % 2 ? 0 : b.rng_() % (words / 2);
-              b.wait_until([&] { return b.mem_.loader_beats() >= beats; }, b.load_limit_, "loader beats");
-              b.write(ETN_CTRL, ctrl(ETN_CTRL_ABORT));
-              b.finish_load();
-              ++done[2];
-            }
-            break;
-          case 3:
-          case 4: {
-            if (b.crossing() % kBankOrbit > static_cast<int64_t>(kBankOrbit) - 2 * kSwapMargin)
-              run_to((b.crossing() / kBankOrbit + 1) * kBankOrbit + 1);
-            uint32_t now = orbit_now();
-            int kind = static_cast<int>(b.rng_() % 4);
-            const uint32_t values[] = {now + 1, now - static_cast<uint32_t>(b.rng_() % 3), now + kFarAhead,
-                                       now - kHalfRange - 5};
-            uint32_t value = values[kind];
-            uint32_t refusal = pending ? ETN_SWAP_PENDING : !valid[static_cast<size_t>(1 - active)] ? ETN_SWAP_NO_SHADOW : 0;
-            b.write(ETN_SWAP_ORBIT, value);
-            AxilWrite taken = b.write(ETN_CTRL, ctrl(ETN_CTRL_SWAP));
-            if (refusal) {
-              label = "SWAP refused";
-              swap_cause = refusal;
-              ++done[4];
-            } else if (kind >= 2) {
-              label = "SWAP far ahead";
-              pending = true;
-              swap_cause = ETN_SWAP_NONE;
-              ++done[5];
-            } else {
-              label = "SWAP at the next boundary";
-              int64_t n = (crossing_at(taken.accept_cycle) / kBankOrbit + 1) * kBankOrbit;
-              pending = true;
-              run_to(n + 1);
-              swapped(n);
-              ++done[3];
-            }
-            break;
-          }
-          case 5:
-            label = "ABORT";
-            b.write(ETN_CTRL, ctrl(ETN_CTRL_ABORT));
-            if (pending) {
-              pending = false;
-              swap_cause = ETN_SWAP_ABORT;
-              ++done[6];
-            }
-            break;
-          case 6:
-            label = "RUN change";
-            set_run(!run);
-            ++done[7];
-            break;
-          case 7:
-          case 8:
-            if (pending) break;
-            {
-              label = "SWAP during a load";
-              spec.label = label;
-              int image = image_id(spec.image);
-              int target = 1 - active;
-              bool activates = !run || !valid[static_cast<size_t>(active)];
-              b.begin_load(spec);
-              loaded(target, b.load_cycle_);
-              b.write(ETN_CTRL, ctrl(ETN_CTRL_SWAP));
-              swap_cause = ETN_SWAP_LOAD_BUSY;
-              b.finish_load();
-              if (b.committed_) committed(target, image, b.mem_.watch_cycle(), activates);
-              ++done[8];
-            }
-            break;
+        b.write(ETN_IRQ_STATUS, kIrqSwap | kIrqLoad);
+        b.read(ETN_STATUS);
+
+        bool shadow = b.model_.bank_valid(1 - b.model_.active_bank());
+        enum { kLoad, kSwap, kRun, kReset };
+        size_t episode = choose({weight(30, {kLoads, kAbortedLoads, kSwapsInLoad, kAbortAtCommit, kLoadWithSwap,
+                                             kRunAtCommit, kSwapActivating, kLoadActivating}) +
+                                     (shadow ? 0 : 60),
+                                 shadow ? weight(30, {kSwapsTaken, kFarSwaps, kSwapAborts, kBoundaryCommand,
+                                                      kBoundaryInLoad, kWaitAfterSwap, kAbortInWait})
+                                        : weight(3, {kSwapsRefused}),
+                                 weight(10, {kRunChanges}), weight(4, {kResets, kMaskedBeforeLoad, kMaskedInLoad})});
+        switch (episode) {
+          case kLoad: random_load(); break;
+          case kSwap: random_swap(); break;
+          case kRun: random_run_change(); break;
           default:
-            if (b.rng_() % 4) break;
-            label = "reset";
-            earlier += b.crossing();
-            reset_now(6);
-            begin_with_model();
-            ++done[9];
+            for (uint64_t i = pick(kBankOrbit * kPhases); i > 0; --i) step();
+            random_reset();
             break;
         }
-        if (label.empty()) continue;
-        for (size_t i = 0; i < done.size(); ++i)
-          if (done[i] && first[i] < 0) first[i] = earlier + b.crossing();
-        for (uint64_t i = 0; i < kSettleCycles; ++i) step();
-        expect_status(bank_bits(), kBankFields, "random run, after " + label);
-        clear_swap_irq();
       }
-      earlier += b.crossing();
+
+      uint64_t elapsed = (b.cycle_ - random_begin) / kPhases;
+      run_to(b.crossing() + 20);
+      b.finish();
+      check_random_words("run");
 
       std::string counts;
-      for (size_t i = 0; i < done.size(); ++i) counts += std::string(i ? ", " : "") + std::to_string(done[i]) + " " + names[i];
-      std::printf("note: bank_random: %lld crossings with %s\n", static_cast<long long>(earlier), counts.c_str());
-
-      // first crossing by which each kind was done, for choosing a run length
       std::string firsts;
+      std::string missed;
       int64_t all_by = 0;
+      size_t kinds = 0;
       for (size_t i = 0; i < done.size(); ++i) {
-        firsts += std::string(i ? ", " : "") + names[i] + " " + (first[i] < 0 ? "none" : std::to_string(first[i]));
-        all_by = first[i] < 0 || all_by < 0 ? -1 : std::max(all_by, first[i]);
+        counts += std::string(i ? ", " : "") + std::to_string(done[i]) + " " + kRandomKindNames[i];
+        firsts += std::string(i ? ", " : "") + kRandomKindNames[i] + " " +
+                  (first_done[i] < 0 ? "none" : std::to_string(first_done[i]));
+        all_by = first_done[i] < 0 || all_by < 0 ? -1 : std::max(all_by, first_done[i]);
+        if (done[i]) ++kinds;
+        else missed += std::string(missed.empty() ? "" : ", ") + kRandomKindNames[i];
       }
+      std::printf("note: bank_random: %llu crossings of run time (length %llu) with %s\n",
+                  static_cast<unsigned long long>(elapsed), static_cast<unsigned long long>(b.options_.crossings),
+                  counts.c_str());
       std::printf("note: bank_random: first done at crossing: %s; every kind by %s\n", firsts.c_str(),
                   all_by < 0 ? "none" : std::to_string(all_by).c_str());
-      end_run("bank_random", b.crossing() + 20);
-      // A run of fewer actions, as at the default build where a load takes
-      // 750 crossings, names the kinds it missed and is not failed for them.
-      uint64_t actions = 0;
-      std::string missed;
-      for (size_t i = 0; i < done.size(); ++i) {
-        actions += done[i];
-        if (done[i] == 0) missed += std::string(missed.empty() ? "" : ", ") + names[i];
-      }
-      if (!missed.empty() && actions >= kRandomActions)
-        b.fail("bank_random: no " + missed + " in " + std::to_string(actions) + " actions, the case was not exercised");
-      else if (!missed.empty())
-        std::printf("note: bank_random: %llu actions, none of: %s\n", static_cast<unsigned long long>(actions),
-                    missed.c_str());
+      std::printf("note: bank_random: %zu of %d kinds occurred, %llu words against the reference model (%llu of bank "
+                  "0, %llu of bank 1), %llu scored, %llu masked, %llu without a model word, %llu placed reads, %llu "
+                  "words compared by the checker\n",
+                  kinds, static_cast<int>(kRandomKinds), static_cast<unsigned long long>(words_checked),
+                  static_cast<unsigned long long>(words_of_bank[0]), static_cast<unsigned long long>(words_of_bank[1]),
+                  static_cast<unsigned long long>(words_scored), static_cast<unsigned long long>(words_masked),
+                  static_cast<unsigned long long>(words_unmodelled), static_cast<unsigned long long>(probes_done),
+                  static_cast<unsigned long long>(b.checker_.checked()));
+      b.irq_report("bank_random");
+      if (word_faults > kWordReports) b.fail("bank words: " + std::to_string(word_faults) + " faults in all");
+      if (words_unmodelled) b.fail("bank_random: " + std::to_string(words_unmodelled) + " words without a model word");
+      if (!missed.empty())
+        b.fail("bank_random: no " + missed + " in " + std::to_string(elapsed) + " crossings, the case was not exercised");
     }
   };
 

@@ -639,6 +639,7 @@ class Bench {
 
   // hooks
   std::function<void(const AxilWrite&, uint64_t)> after_accept_;
+  std::function<void()> after_cycle_;  // after every cycle, with cycle_ already advanced
 
   // interrupt pin checks and service
   bool irq_check_ = false;

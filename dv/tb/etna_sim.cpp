@@ -215,6 +215,7 @@ void Bench::tick() {
   rst_n_before_ = rst_n_;
   irq_before_ = rst_n_ ? irq_ : false;
   ++cycle_;
+  if (after_cycle_) after_cycle_();
   if (cycle_ >= max_cycles_) {
     fail("watchdog: " + std::to_string(max_cycles_) + " cycles");
     throw RunAbort("watchdog");
