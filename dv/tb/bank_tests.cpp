@@ -52,7 +52,7 @@ enum RandomKind {
   kLoads, kLoadsRefused, kAbortedLoads, kSwapsTaken, kSwapsRefused, kFarSwaps, kSwapAborts, kRunChanges,
   kSwapsInLoad, kResets, kWaitAfterSwap, kSwapActivating, kAbortInWait, kAbortAtCommit, kBoundaryInLoad,
   kLoadWithSwap, kMaskedBeforeLoad, kMaskedInLoad, kLoadActivating, kRunAtCommit, kBoundaryCommand, kResetInAction,
-  kRandomKinds
+  kOrbitInSwap, kRandomKinds
 };
 
 const char* const kRandomKindNames[kRandomKinds] = {
@@ -62,6 +62,7 @@ const char* const kRandomKindNames[kRandomKinds] = {
     "ABORTs in a load wait", "ABORTs at a commit",    "boundaries in a refused LOAD", "LOADs with SWAP",
     "masked words before the first load", "masked words during a load", "LOADs before an activation",
     "RUN writes at a commit", "commands in a boundary cycle", "resets in a load or a pending swap",
+    "SWAP_ORBIT writes with a swap pending",
 };
 
 }  // namespace
@@ -2058,6 +2059,7 @@ void Bench::test_bank() {
     int running_image = -1;
     int last_active = 0;
     bool last_run = false;
+    bool last_pending = false;
     uint64_t last_abort = UINT64_MAX;  // ABORT that ended a load
     uint64_t words_masked = 0;
     uint64_t words_unmodelled = 0;
@@ -2121,6 +2123,7 @@ void Bench::test_bank() {
       if (!b.rst_n_) {
         last_active = 0;
         last_run = false;
+        last_pending = false;
         return;
       }
 
@@ -2167,6 +2170,9 @@ void Bench::test_bank() {
           if (write.addr == ETN_CTRL && (write_effect(write, 0).command & (ETN_CTRL_SWAP | ETN_CTRL_ABORT)))
             note(kBoundaryCommand);
       }
+      for (const AxilWrite& write : b.accepted_)
+        if (write.addr == ETN_SWAP_ORBIT && last_pending) note(kOrbitInSwap);
+      last_pending = model.swap_pending();
 
       bool running = run_now();
       if (running != last_run) note(kRunChanges);
@@ -2203,6 +2209,18 @@ void Bench::test_bank() {
         bool status = chance(70);
         plan.others.push_back(read_at(from + pick(to - from + 1), status ? ETN_STATUS : ETN_IRQ_STATUS, 0, 0,
                                       status ? "STATUS read" : "IRQ_STATUS read"));
+      }
+    }
+
+    // SWAP_ORBIT written while a swap is pending, which must not move it
+    void add_orbit_write(RandomPlan& plan, uint64_t from, uint64_t to) {
+      uint32_t orbit = orbit_now();
+      const uint32_t values[] = {orbit, orbit + 1, orbit + kFarAhead, 0};
+      for (int attempt = 0; attempt < 4; ++attempt) {
+        uint64_t at = from + pick(to - from + 1);
+        if (!fits(plan, at)) continue;
+        plan.others.push_back(write_at(at, ETN_SWAP_ORBIT, values[pick(4)], "SWAP_ORBIT with a swap pending"));
+        return;
       }
     }
 
@@ -2425,7 +2443,7 @@ void Bench::test_bank() {
       bool shadow = b.model_.bank_valid(1 - b.model_.active_bank());
       enum { kNext, kBehind, kFar, kHalf };
       size_t form = choose({weight(6, {kSwapsTaken, kBoundaryCommand, kBoundaryInLoad, kWaitAfterSwap, kAbortInWait,
-                                       kSwapAborts}),
+                                       kSwapAborts, kOrbitInSwap}),
                             1, weight(2, {kFarSwaps}), weight(1, {kFarSwaps})});
       uint32_t orbit = orbit_now();
       const uint32_t values[] = {orbit + 1, orbit - static_cast<uint32_t>(pick(3)), orbit + kFarAhead,
@@ -2507,6 +2525,9 @@ void Bench::test_bank() {
         follow = false;
       }
       if (option != kResetBefore && chance(20)) add_run_change(plan, w + gap(), due + 20);
+      if (option != kResetBefore && option != kAbortBefore && chance(missing(kOrbitInSwap) ? 60 : 20) &&
+          w + gap() <= due)
+        add_orbit_write(plan, w + gap(), due);
 
       execute(plan, "swap due at cycle " + std::to_string(due));
       if (option == kLoadBefore) {
@@ -2547,6 +2568,7 @@ void Bench::test_bank() {
         }
       }
       if (chance(20)) add_run_change(plan, w + gap(), end);
+      if (chance(missing(kOrbitInSwap) ? 70 : 30)) add_orbit_write(plan, w + gap(), end);
       bool reset = chance(missing(kResetInAction) ? 30 : 8);
       uint64_t abort_at = std::max(end, last_write(plan) + gap());
       uint64_t boundary_at = boundary(static_cast<uint32_t>(crossing_at(w) / kBankOrbit) + 1);
@@ -2707,7 +2729,7 @@ void Bench::test_bank() {
                                              kRunAtCommit, kSwapActivating, kLoadActivating}) +
                                      (shadow ? 0 : 60),
                                  shadow ? weight(30, {kSwapsTaken, kFarSwaps, kSwapAborts, kBoundaryCommand,
-                                                      kBoundaryInLoad, kWaitAfterSwap, kAbortInWait})
+                                                      kBoundaryInLoad, kWaitAfterSwap, kAbortInWait, kOrbitInSwap})
                                         : weight(3, {kSwapsRefused}),
                                  weight(10, {kRunChanges}), weight(4, {kResets, kMaskedBeforeLoad, kMaskedInLoad})});
         switch (episode) {
