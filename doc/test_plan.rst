@@ -624,8 +624,8 @@ cover_reset_marker  reset with a load and the stream in flight, then the
 
 The bank runs are in dv/tb/bank_tests.cpp and in the model bank section of
 dv/tests/tests.txt. Besides the word-by-word compare with the reference model,
-each run keeps its own account of the banks from the rules of section 12 of
-the interface specification: the bank that each crossing takes in its cycle
+each run other than bank_random (section 8.3) keeps its own account of the
+banks from the rules of section 12 of the interface specification: the bank that each crossing takes in its cycle
 0, whether that bank is valid, and the image it holds. Every released word
 is compared with this account in BANK and MODEL, and the scores and class
 bits of every word with MODEL set are compared with a separate reference
@@ -708,11 +708,10 @@ meetings             F16_E4_D4_C1         the rows of section 12.6 at their cycl
                                           after it, LOAD in the first cycle after reset
 play_swap            F16_E4_D4_C1         three swaps while playback is the source, the
                                           replayed words scored on the image of their bank
-bank_random          F16_E4_D4_C1,        loads, refused and aborted loads, swaps with
-                     F64_E16_D6_C4        SWAP_ORBIT next, behind, far ahead and more than
-                                          2^31 orbits behind, ABORT, RUN changes, SWAP
-                                          during a load and resets at random times on a
-                                          fixed seed, 20,000 crossings
+bank_random          F16_E4_D4_C1,        loads, aborts, SWAP_ORBIT writes, swaps, RUN
+                     F64_E16_D6_C4        changes and resets at random cycles where they
+                                          meet, with every outcome from the reference
+                                          model (section 8.3), 20,000 crossings or more
 swap_stages          F64_E16_D6_C4,       six swaps with every crossing a valid event, so
                      F16_E4_D4_C1,        that a crossing is in every stage at each
                      F32_E5_D5_C2,        boundary n: for every crossing from n - 9 to
@@ -742,16 +741,89 @@ The cycle-exact cases run at the reduced build, because the bank control does
 not depend on the build parameters other than T_SCORE, which sets the wait of
 a load after a swap. load_after_swap runs at the default build for that wait
 as well, and so does reset_boundary, whose LOAD must be accepted before cycle
-T_SCORE of the last crossing before the reset. bank_random settles each action
-before the next, so its STATUS reads follow from the account, and it runs with
-``make sweep`` at both of its builds, for example ``make sweep
-SWEEP_RUNS='^bank_random$' SWEEP_BUILDS='own F16_E4_D4_C1'``. The run prints
-the crossing at which it first did each kind of action. At F64_E16_D6_C4 a
-load takes about 750 crossings, and with seed 11 the last kind first occurs at
-crossing 15,533 (``make test SEED=11``), so the run keeps its 20,000 crossings
-in the test list.
+T_SCORE of the last crossing before the reset.
 
-8.3 Cover points
+8.3 Random run
+--------------
+
+bank_random places loads, aborts, SWAP_ORBIT writes, swaps, RUN changes and
+resets at random cycles where they meet. A load's trailer beat is held and
+presented in a chosen cycle t, so that an action can be placed from t to the
+activation cycle a. A swap due at the next boundary b is met by an ABORT, a
+SWAP, a SWAP_ORBIT write, a LOAD or a reset before or at b, and may be
+followed by a LOAD while the crossings of the bank it left are in flight.
+After a reset the stream locks before the first load in at least half of the
+cases, so that crossings take invalid bank 0 before and during that load.
+
+The run keeps no account of its own. The bench steps the reference model with
+the register writes and read beats of the run and compares every STATUS and
+IRQ_STATUS read, the ``irq`` pin in every cycle (LOAD_DONE, LOAD_ERR,
+SWAP_DONE and SWAP_ERR enabled) and every word with it. The cause the
+testbench expects of each load is compared with the model's. STATUS or
+IRQ_STATUS is read at random cycles around each action and every 8 to 47
+cycles while a load runs. The BANK and MODEL fields of every word are compared
+with the model's, and the words with MODEL set are scored on a separate model
+that holds the image last committed into their bank.
+
+A kind of action is counted from its outcome in the model rather than from
+the write meant to cause it, except for resets and ABORTs at a commit, which
+are counted from the reset and from the ABORT accepted in its planned cycle.
+The kinds are given in the following table.
+
+=================================== ===============================================
+Kind                                Counted when
+=================================== ===============================================
+loads                               a load commits
+loads refused                       a LOAD is refused (cause SWAP)
+loads aborted in their reads        an ABORT written at a random beat of the reads
+                                    ends the load
+swaps taken                         the active bank changes at a boundary
+SWAPs refused                       a SWAP is refused with NO_SHADOW, PENDING or
+                                    UNLOCKED
+far swaps                           a SWAP with SWAP_ORBIT 1000 orbits ahead or
+                                    2^31 + 5 orbits behind is made pending
+swap aborts                         an ABORT cancels a pending swap
+RUN changes                         RUN changes
+SWAPs in a load                     a SWAP is refused with LOAD_BUSY, in the reads
+                                    or in the commit cycle t + 2
+resets                              reset at a random cycle
+LOADs waiting after a swap          a LOAD accepted within T_SCORE cycles of a swap
+                                    waits for its bank
+SWAPs before an activation          a SWAP from t + 3 to a is refused (ACTIVATING)
+ABORTs in a load wait               an ABORT ends a load that waits for its bank
+ABORTs at a commit                  an ABORT is accepted in cycle t, t + 1, t + 2 or
+                                    t + 3 of a load
+boundaries in a refused LOAD        a LOAD accepted in b - 2, b - 1 or b is refused
+                                    and the swap is made at b
+LOADs with SWAP                     a SWAP in the LOAD's write is refused
+                                    (WITH_LOAD)
+masked words before the first load  a word with MODEL clear from a crossing after
+                                    the lock and before the first LOAD since reset
+masked words during a load          a word with MODEL clear from a crossing that
+                                    took an invalid active bank while a load ran
+LOADs before an activation          a LOAD from t + 3 to a is taken, and targets
+                                    the bank active until a
+RUN writes at a commit              RUN is written in t + 1, t + 2 or t + 3 of a
+                                    load that commits
+commands in a boundary cycle        a SWAP or ABORT is accepted in the cycle of a
+                                    due swap
+resets in a load or a pending swap  a reset while a load runs, a swap is pending
+                                    or a commit waits for its activation
+SWAP_ORBIT writes with a swap       SWAP_ORBIT is written while a swap is pending
+pending
+=================================== ===============================================
+
+The run fails when a kind did not occur. The choices favour the actions that
+give a kind not yet seen, eight times their usual weight, and the run goes on
+past its 20,000 crossings until every kind has occurred, up to three times
+that length. It prints the crossing at which each kind first occurred.
+
+No LOAD or SWAP is written while a failed or aborted load drains its reads.
+The specification does not give the cycle at which the drain ends (section
+9.2), so the outcome of such a command is not known, and the run reads STATUS
+until BUSY is clear before its next action.
+
+8.4 Cover points
 ----------------
 
 The cover points of the banks are the swap_*, load_swap, load_wait*,

@@ -2445,11 +2445,28 @@ void Bench::test_bank() {
       size_t form = choose({weight(6, {kSwapsTaken, kBoundaryCommand, kBoundaryInLoad, kWaitAfterSwap, kAbortInWait,
                                        kSwapAborts, kOrbitInSwap}),
                             1, weight(2, {kFarSwaps}), weight(1, {kFarSwaps})});
+      enum { kQuiet, kAbortBefore, kAbortAt, kSwapAt, kSwapBefore, kLoadBefore, kResetBefore };
+      size_t option = kQuiet;
+      if (shadow && form < kFar)
+        option = choose({2, weight(2, {kSwapAborts}), weight(1, {kBoundaryCommand}), weight(1, {kBoundaryCommand}),
+                         weight(1, {kSwapsRefused}), weight(2, {kBoundaryInLoad}), weight(1, {kResetInAction})});
+      bool follow = shadow && form < kFar && (option == kQuiet || option == kAbortAt || option == kSwapAt || option == kSwapBefore) &&
+                    chance(missing(kWaitAfterSwap) || missing(kAbortInWait) ? 80 : 30);
+      bool far_load = shadow && form >= kFar && chance(missing(kLoadsRefused) ? 60 : 25);
+
+      // registers and images first, because the plan starts from the cycle after them
       uint32_t orbit = orbit_now();
       const uint32_t values[] = {orbit + 1, orbit - static_cast<uint32_t>(pick(3)), orbit + kFarAhead,
                                  orbit - kHalfRange - 5};
       b.write(ETN_SWAP_ORBIT, values[form]);
       b.write(ETN_IRQ_STATUS, kIrqLoad);
+      LoadSpec refused;
+      LoadSpec spec;
+      if (option == kLoadBefore || far_load) refused = arm(true, "LOAD with a swap pending");
+      if (follow) {
+        spec = arm(false, "LOAD after a swap");
+        write_load_regs(spec);
+      }
 
       uint64_t w = cycle_after(kPlanLead) + pick(kBankOrbit * kPhases);
       uint64_t due = boundary(static_cast<uint32_t>(crossing_at(w) / kBankOrbit) + 1);
@@ -2462,19 +2479,16 @@ void Bench::test_bank() {
         return;
       }
       if (form >= kFar) {
-        far_swap(plan, w);
+        far_swap(plan, w, far_load ? refused.label : std::string());
         return;
       }
 
-      enum { kQuiet, kAbortBefore, kAbortAt, kSwapAt, kSwapBefore, kLoadBefore, kResetBefore };
-      size_t option = choose({2, weight(2, {kSwapAborts}), weight(1, {kBoundaryCommand}), weight(1, {kBoundaryCommand}),
-                              weight(1, {kSwapsRefused}), weight(2, {kBoundaryInLoad}), weight(1, {kResetInAction})});
       uint64_t first = w + gap();
       if ((option == kAbortBefore || option == kSwapBefore) && first >= due) option = kQuiet;
+      if ((option == kAbortAt || option == kSwapAt) && first > due) option = kQuiet;
       if (option == kLoadBefore && first + 2 > due) option = kQuiet;
       if (option == kResetBefore && w + 8 > due) option = kQuiet;
       uint64_t at = 0;
-      LoadSpec refused;
       switch (option) {
         case kAbortBefore:
           at = first + pick(due - first);
@@ -2494,8 +2508,7 @@ void Bench::test_bank() {
           break;
         case kLoadBefore:
           at = due - pick(3);
-          refused = arm(true, "LOAD before the boundary");
-          add_command(plan, at, ETN_CTRL_LOAD, refused.label);
+          add_command(plan, at, ETN_CTRL_LOAD, "LOAD before the boundary");
           break;
         default:
           break;
@@ -2505,24 +2518,20 @@ void Bench::test_bank() {
       // LOAD in the wait after the swap, and at times an ABORT in that wait.
       // The bank the swap left was last taken by the crossing of cycle
       // due - 10, so the load starts in s = due - 10 + T_SCORE + 1.
-      bool follow = (option == kQuiet || option == kAbortAt || option == kSwapAt || option == kSwapBefore) &&
-                    chance(missing(kWaitAfterSwap) || missing(kAbortInWait) ? 80 : 30);
       uint64_t s = due - kPhases + static_cast<uint64_t>(t_score) + 1;
       uint64_t from = std::max(due + 1, last_write(plan) + gap());
-      LoadSpec spec;
       bool abort_wait = false;
       if (follow && from < s) {
         uint64_t y = from + pick(std::min<uint64_t>(s - from, 2 * kPhases));
-        spec = arm(false, "LOAD after a swap");
-        write_load_regs(spec);
         add_command(plan, y, ETN_CTRL_LOAD, spec.label);
         add_reads(plan, y + 1, s + 4, 4);
         if (y + gap() <= s && chance(missing(kAbortInWait) ? 70 : 30)) {
           abort_wait = true;
           add_command(plan, y + gap() + pick(s - y - gap() + 1), abort_bits(), "ABORT in the wait");
         }
-      } else {
+      } else if (follow) {
         follow = false;
+        b.mem_.clear_hold();
       }
       if (option != kResetBefore && chance(20)) add_run_change(plan, w + gap(), due + 20);
       if (option != kResetBefore && option != kAbortBefore && chance(missing(kOrbitInSwap) ? 60 : 20) &&
@@ -2549,22 +2558,21 @@ void Bench::test_bank() {
     }
 
     // A swap far ahead stays pending over boundaries until an ABORT, and
-    // meets a SWAP, a refused LOAD, an ABORT in a boundary cycle or a reset
-    void far_swap(RandomPlan& plan, uint64_t w) {
+    // meets a SWAP, a refused LOAD, an ABORT in a boundary cycle or a reset.
+    // A LOAD is written when the label of its armed image is given.
+    void far_swap(RandomPlan& plan, uint64_t w, const std::string& load) {
       uint64_t end = w + gap() + kPhases + pick(2 * kBankOrbit * kPhases);
-      bool with_load = chance(missing(kLoadsRefused) ? 60 : 25);
+      bool with_load = !load.empty();
       if (chance(30)) {
         uint64_t at = w + gap() + pick(end - w - gap());
         if (fits(plan, at)) add_command(plan, at, ETN_CTRL_SWAP, "SWAP with a far swap pending");
       }
       if (with_load) {
         uint64_t at = w + gap() + pick(end - w - gap());
-        if (fits(plan, at)) {
-          LoadSpec refused = arm(true, "LOAD with a far swap pending");
-          add_command(plan, at, ETN_CTRL_LOAD, refused.label);
+        with_load = fits(plan, at);
+        if (with_load) {
+          add_command(plan, at, ETN_CTRL_LOAD, load);
           add_reads(plan, at + 1, at + 5, 2);
-        } else {
-          with_load = false;
         }
       }
       if (chance(20)) add_run_change(plan, w + gap(), end);
