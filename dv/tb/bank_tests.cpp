@@ -2330,7 +2330,7 @@ void Bench::test_bank() {
         wait_reading([&] { return b.mem_.loader_beats() >= beats || !b.load_running_; }, spec.label + ": loader beats");
         if (!b.load_running_) break;
         enum { kSwapIn, kRunIn, kLoadIn, kAbortIn, kResetIn };
-        size_t choice = choose({weight(3, {kSwapsInLoad}), weight(2, {kRunChanges}), 1, weight(2, {kAbortedLoads}),
+        size_t choice = choose({weight(6, {kSwapsInLoad}), weight(4, {kRunChanges}), 2, weight(4, {kAbortedLoads}),
                                 weight(1, {kResetInAction})});
         if (choice == kSwapIn) b.write(ETN_SWAP_ORBIT, orbit_now() + 1);
         if (choice == kResetIn) {
@@ -2383,6 +2383,7 @@ void Bench::test_bank() {
       RandomPlan plan;
       add_reads(plan, t, a + 4, 4);
       uint64_t at = 0;
+      bool abort_wait = false;
       switch (option) {
         case kAbortAt:
           at = t + pick(4);
@@ -2405,6 +2406,15 @@ void Bench::test_bank() {
           add_command(plan, at, ETN_CTRL_LOAD, "LOAD before the activation");
           plan.others.push_back(write_at(at + gap(), ETN_IRQ_STATUS, kIrqLoad, "LOAD bits cleared"));
           add_reads(plan, at + 1, at + 8, 2);
+          if (locked && chance(missing(kAbortInWait) ? 60 : 20)) {
+            // the bank active until a was last taken by the crossing of cycle a - 10
+            uint64_t s = a - kPhases + static_cast<uint64_t>(t_score) + 1;
+            uint64_t from = at + 2 * gap();
+            if (from <= s) {
+              abort_wait = true;
+              add_command(plan, from + pick(s - from + 1), abort_bits(), "ABORT in the wait");
+            }
+          }
           break;
         default:
           break;
@@ -2425,7 +2435,7 @@ void Bench::test_bank() {
       if (option != kLoadBefore) check_trailer(t, spec.label);
       if (option == kAbortAt) note(kAbortAtCommit);
       if (option == kRunAt && b.model_.milestones().commit == t + 2) note(kRunAtCommit);
-      if (option == kLoadBefore && b.load_running_) {
+      if (option == kLoadBefore && !abort_wait && b.load_running_) {
         load_body(next);
         return;
       }
@@ -2577,7 +2587,7 @@ void Bench::test_bank() {
       }
       if (chance(20)) add_run_change(plan, w + gap(), end);
       if (chance(missing(kOrbitInSwap) ? 70 : 30)) add_orbit_write(plan, w + gap(), end);
-      bool reset = chance(missing(kResetInAction) ? 30 : 8);
+      bool reset = chance(missing(kResetInAction) ? 30 : 5);
       uint64_t abort_at = std::max(end, last_write(plan) + gap());
       uint64_t boundary_at = boundary(static_cast<uint32_t>(crossing_at(w) / kBankOrbit) + 1);
       if (!reset && chance(30) && boundary_at > last_write(plan) + gap()) abort_at = boundary_at;
@@ -2736,10 +2746,10 @@ void Bench::test_bank() {
         size_t episode = choose({weight(30, {kLoads, kAbortedLoads, kSwapsInLoad, kAbortAtCommit, kLoadWithSwap,
                                              kRunAtCommit, kSwapActivating, kLoadActivating}) +
                                      (shadow ? 0 : 60),
-                                 shadow ? weight(30, {kSwapsTaken, kFarSwaps, kSwapAborts, kBoundaryCommand,
+                                 shadow ? weight(50, {kSwapsTaken, kFarSwaps, kSwapAborts, kBoundaryCommand,
                                                       kBoundaryInLoad, kWaitAfterSwap, kAbortInWait, kOrbitInSwap})
                                         : weight(3, {kSwapsRefused}),
-                                 weight(10, {kRunChanges}), weight(4, {kResets, kMaskedBeforeLoad, kMaskedInLoad})});
+                                 weight(10, {kRunChanges}), weight(2, {kResets, kMaskedBeforeLoad, kMaskedInLoad})});
         switch (episode) {
           case kLoad: random_load(); break;
           case kSwap: random_swap(); break;
