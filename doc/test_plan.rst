@@ -823,6 +823,25 @@ The specification does not give the cycle at which the drain ends (section
 9.2), so the outcome of such a command is not known, and the run reads STATUS
 until BUSY is clear before its next action.
 
+The run is swept over seeds 1 to 50 at both builds with ``make sweep
+SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own
+F16_E4_D4_C1'``, which runs bank_random_f16 at F16_E4_D4_C1 and bank_random
+at F64_E16_D6_C4 and F16_E4_D4_C1 (the last the same runs as the first). Its
+results on the RTL of this version are given in the following table.
+
+================= ======= ====== ================ =============== ================
+Build             Runs    Passed Every kind       Last kind first Words compared
+                                                  (crossing, max)
+================= ======= ====== ================ =============== ================
+F64_E16_D6_C4     50      50     50 of 50 seeds   12,064          990,146
+F16_E4_D4_C1      2 x 50  100    100 of 100 runs  1,869           2 x 945,031
+================= ======= ====== ================ =============== ================
+
+No run had to go past its 20,000 crossings for a missing kind. A run ends at
+the first action that starts after them, so the longest ran 21,679 crossings.
+The mean wall time of a run was 13.1 s at F64_E16_D6_C4 and 2.6 s at
+F16_E4_D4_C1, two runs at a time on a shared machine.
+
 8.4 Cover points
 ----------------
 
