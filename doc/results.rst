@@ -330,21 +330,28 @@ abort_commit_f16, not in every IRQ_STATUS read.
 --------------
 
 ``make sweep`` runs lines of the test list over a range of seeds, at their
-own build and at F16_E4_D4_C1, outside CI. The sweep of bank_random (random
-loads, aborts and swaps) on the RTL of commit b05c6b2 is given in the
-following table. It was run by
-``make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random$' SWEEP_BUILDS='own F16_E4_D4_C1'``.
+own build and at F16_E4_D4_C1, outside CI. The random bank run starts
+loads, aborts, SWAP_ORBIT writes, swaps, RUN changes and resets at cycles
+where they meet, checks every word and every STATUS and IRQ_STATUS read
+against the reference model, and fails unless each of its 23 kinds of action
+occurred. Its sweep on the RTL of commit b05c6b2 is given in the following
+table. It was run by
+``make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'``,
+which runs bank_random_f16 twice at F16_E4_D4_C1, once as its own build and
+once as the named one.
 
-=============  =======  ===============  =============  ============
-Build          Seeds    Crossings a run  Words checked  Runs passing
-=============  =======  ===============  =============  ============
-F64_E16_D6_C4  1 to 50           20,000      1,016,726  50 of 50
-F16_E4_D4_C1   1 to 50           20,000      1,001,016  50 of 50
-=============  =======  ===============  =============  ============
+================  ===============  =======  =============  ============  ==================
+Line              Build            Seeds    Words checked  Runs passing  Last kind first at
+================  ===============  =======  =============  ============  ==================
+bank_random       F64_E16_D6_C4    1 to 50        990,146  50 of 50      crossing 12,064
+bank_random       F16_E4_D4_C1     1 to 50        945,031  50 of 50      crossing 1,869
+bank_random_f16   F16_E4_D4_C1     1 to 50        945,031  50 of 50      crossing 1,869
+================  ===============  =======  =============  ============  ==================
 
-At F16_E4_D4_C1 every seed did every kind of action. At F64_E16_D6_C4
-8 seeds missed one kind (a reset in 3, a swap taken in 2, an abort of a
-pending swap in 2, a refused load in 1).
+Each run lasts 20,000 crossings and goes on to at most 60,000 until every
+kind has occurred. No run needed more than 21,679. At F64_E16_D6_C4 some
+kinds occur only once in some seeds, and about 17 % of the words are masked,
+mostly while the first load after each reset runs.
 
 The other random lines of the test list have not been swept on the RTL of
 this version, and run at seed 11 in ``make test``. Seeds that failed in

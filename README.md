@@ -117,7 +117,7 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Load of the shadow bank at full trigger rate with a full-mode spy | no word wrong or masked, no crossing lost | none, load in 7,501 cycles against 3,571 with no crossing in flight (F64_E16_D6_C4) and in 635 cycles against 579 (F16_E4_D4_C1) | `make test SEED=11` (shadow_load, shadow_load_f16) |
 | LOAD one cycle after a swap, read latency 1 | no write into a bank a crossing in flight is tagged with | none (bound checker), wait of 41 cycles (F64_E16_D6_C4) and 37 cycles (F16_E4_D4_C1), first read in cycle s + 1 | `make test SEED=11` (load_after_swap, load_after_swap_f16) |
 | Refusals, cancellations and one-cycle meetings of the bank control | every one at its cycle | every case of the interface specification, sections 12.5 and 12.6, that can occur | `make test SEED=11` (refusals_f16, refusal_cycles_f16, meetings_f16, reset_boundary, reset_boundary_f16, first_load_f16, reload_run_clear_f16, shadow_slverr_f16, play_swap_f16) |
-| Random loads, aborts and swaps | every word right | 100 of 100 runs (50 seeds at F64_E16_D6_C4 and F16_E4_D4_C1, 20,000 crossings each, 1,016,726 and 1,001,016 words checked), on the RTL of this version (commit b05c6b2). At F16_E4_D4_C1 every seed did every kind of action, and at F64_E16_D6_C4 8 seeds missed one kind (a reset in 3, a swap taken in 2, an abort of a pending swap in 2, a refused load in 1) | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
+| Random loads, aborts, swaps, RUN changes and resets at overlapping cycles | every word and every register outcome right, every kind of action in every run | 150 of 150 runs (50 seeds of bank_random at F64_E16_D6_C4, 990,146 words, and 50 seeds of bank_random and of bank_random_f16 at F16_E4_D4_C1, 945,031 words each), all 23 kinds of action in every run, on the RTL of commit b05c6b2 | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
 | Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,262 of 1,262 (100.0 %), branches 651 of 651 (100.0 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; checkers apart 479 of 479 lines, 216 of 216 branches | `make coverage` |
 | Cover points of the test plan | every point hit | 68 of 68 hit | `make coverage` |
 | Formal proofs | every proof passes | 29 of 29 pass: 18 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 7 cover tasks, 1,481 s in the CI run below | `make formal` |
@@ -141,7 +141,6 @@ Each row gives an open item and its reason.
 | The loader bound beside playback is checked loosely for loader reads that carry cut rows, and exactly for the reads after them. | The check counts a playback read only in cycles in which a loader read may go, and the specification does not give the phase of the lanes' cut reads, so the room of the cut queue is taken at its slowest. |
 | The branch of the TARGET cause of a swap cancelled at its boundary is excluded from coverage. | The cause cannot be reached through the registers (interface specification, section 12.4), and the bank proof rules it out. |
 | Planted fault m42 (the reset value of the loader's target bank) survives every test and is listed as known. | Its unit proof fails at the first cycle after reset, because the value shows on the loader's bank outputs until the first LOAD, and that every reader takes them only with a write or a commit was checked by reading the RTL, not proved. |
-| Actions that overlap are checked only in the directed runs of the one-cycle meetings, not in the random bank run, and none of its words is masked by an invalid bank. At the default build 8 of its 50 sweep seeds missed one kind of action. | The random bank run lets each load, abort, swap or reset settle before the next and reads STATUS 30 cycles after it. |
 | The 64:1 bin select is timed inside one engine only, from the port budget of its bin inputs. | The bin banks, engine and binning are not laid out together. |
 | A balanced clock tree of the whole block with an insertion delay near the SDC's 200 ps has not been shown. The earlier layout of the whole reduced build measured 304 to 752 ps. | The units are laid out alone, each with its own clock tree. |
 | Timing of the whole design is checked before placement only, with no wire parasitics and no hold check, and paths between units are timed only through the port budgets of syn/constraint.sdc. | The block is laid out unit by unit, with no layout of the whole. |
