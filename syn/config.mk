@@ -158,7 +158,6 @@ export PDN_TCL            = $(ETN_ROOT)/syn/pdn_binning_hier.tcl
 # of the other units. Balanced against the lane's internal flops they sat at
 # 430 to 525 ps, and every input that feeds them failed hold by up to 200 ps.
 export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
-export IO_CONSTRAINTS     = $(ETN_ROOT)/syn/binning_hier_io.tcl
 export CORE_UTILIZATION   =
 export DIE_AREA           = 0 0 390 456
 export CORE_AREA          = 5 5 385 451
