@@ -152,12 +152,6 @@ export ADDITIONAL_GDS    += $(ETN_LANE_ABSTRACT)/6_final.gds
 ETN_BLOCK_LIBS_WC         = $(ETN_LANE_ABSTRACT)/etn_bin_lane_WC.lib
 ETN_BLOCK_LIBS_BC         = $(ETN_LANE_ABSTRACT)/etn_bin_lane_BC.lib
 export PDN_TCL            = $(ETN_ROOT)/syn/pdn_binning_hier.tcl
-
-# The tree is built without the lane's own insertion delay (about 215 ps at
-# WC), so the registers of etn_binning stay near the SDC's 200 ps like those
-# of the other units. Balanced against the lane's internal flops they sat at
-# 430 to 525 ps, and every input that feeds them failed hold by up to 200 ps.
-export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 export CORE_UTILIZATION   =
 export DIE_AREA           = 0 0 390 456
 export CORE_AREA          = 5 5 385 451
