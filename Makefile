@@ -183,8 +183,9 @@ synth:
 
 # Binning is laid out as one of its eight identical lanes. With its RAMs
 # placed by syn/binning_macros.tcl the whole unit gets a full power grid, but
-# its detailed routing grew past 8.7 GB and was stopped for lack of memory
-# while other units were routed beside it, so it has not been finished.
+# its detailed routing needs more memory than the machine has, and laid out
+# over lane blocks (pnr-binning_hier below) it fails hold after the clock
+# tree, so it has not been finished.
 PNR_UNITS   := event_in bin_lane bin_bank engine score_reduce decision latency_seq \
                model_loader spy playback axi_port regs
 PNR_OTHERS  := binning
@@ -265,15 +266,6 @@ gate-units:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }
 	$(PYTHON) dv/gate/run_gate_units.py --pnr $(PNR_WORK) --stage $(GATE_STAGE) \
 	  --out $(abspath $(BUILD)/gate_units) $(if $(UNIT),$(UNIT),$(PNR_UNITS))
-
-# Reset from X on binning laid out with its lanes as hard blocks, with the
-# routed netlist of the lane block beside that of etn_binning
-.PHONY: gate-binning_hier
-gate-binning_hier:
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }
-	$(PYTHON) dv/gate/run_gate_units.py --out $(abspath $(BUILD)/gate_units) \
-	  --netlist $(HIER_WORK)/top/results/asap7/etn_binning/base/6_final.v \
-	  --block $(HIER_LANE)/6_final.v binning
 
 # =============================================================================
 # Mutants

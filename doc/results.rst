@@ -242,8 +242,53 @@ Placement and routing of that floorplan have not been run.
 3.4 Binning with its lanes as hard blocks
 -----------------------------------------
 
-The figures of the layout of ``etn_binning`` with its eight lanes as hard
-blocks, made by ``make pnr-binning_hier``, follow.
+``make pnr-binning_hier`` lays out the lane once as a block of 80 by 190 um
+with its power grid and wiring on M5 and below (syn/pdn_lane_block.tcl),
+writes its abstract views (LEF, and Liberty at WC and BC), and then lays out
+``etn_binning`` with eight instances of that block. syn/canonicalize.tcl
+turns the lanes into one black box in the synthesis of ``etn_binning``, and
+syn/binning_macros.tcl places the RAMs of the lane and, in ``etn_binning``,
+the lane blocks in two rows of four with the cut queue RAMs in the channel
+between them, on a 390 by 456 um die (syn/pdn_binning_hier.tcl joins the
+M6 straps to the blocks' M5 grid). It was run on the RTL of commit b05c6b2.
+
+The lane block passes. Its figures are given in the following table.
+
+===========================  ==========
+Figure                       Lane block
+===========================  ==========
+Standard cells                      880
+RAM macros                            8
+Design area, utilization     4,868 um2, 39 %
+Router DRC violations                 0
+WC setup, hold (ps)          +703.6, +65.6
+BC setup, hold (ps)          +916.1, +20.4
+Hold buffers                         42
+Clock insertion, skew (ps)   83 to 215, 132
+===========================  ==========
+
+``etn_binning`` over the lane blocks does not pass. It synthesizes to 312
+standard cells around the eight blocks and four RAMs, and its floorplan,
+power grid and placement complete with every block and RAM on the grid. Both
+attempts stopped in the hold repair after clock tree synthesis, as given in
+the following table. The lane clock pins are reached through the channels
+only, because no buffer can be placed over a block, and with estimated wire
+parasitics the tree reaches them 600 to 860 ps after the clock pin at WC.
+The features pass from the input pins straight into the lanes, so their hold
+requirement at the lane (183 ps at WC after the lane's clock pin) could not
+be met against the SDC's 200 ps source latency of the launching logic.
+
+=======  ============================================  ================================
+Attempt  Clock tree                                    Result at the hold repair (WC)
+=======  ============================================  ================================
+1        flow default, lane insertion delay balanced   3,637 hold buffers, worst hold
+                                                       -285.3 ps, flow stopped (RSZ-0060)
+2        lane insertion delay ignored, clock pin at    3,641 hold buffers, worst hold
+         the channel between the rows                  -331.7 ps, worst setup -191.4 ps,
+                                                       flow stopped (RSZ-0060)
+=======  ============================================  ================================
+
+The settings of attempt 1 are those of syn/config.mk.
 
 4. Gate-level runs
 ==================

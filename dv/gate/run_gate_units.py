@@ -288,8 +288,6 @@ def main():
     parser.add_argument("--stage", choices=sorted(STAGES), default="routed",
                         help="routed (6_final.v) or synth (1_2_yosys.v)")
     parser.add_argument("--netlist", help="netlist file, for a single unit")
-    parser.add_argument("--block", action="append", default=[],
-                        help="netlist of a hard block that the unit netlist instantiates")
     parser.add_argument("--controls", default=CONTROLS, help="control output list")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "gate_units"))
     parser.add_argument("--timeout", type=int, default=900, help="seconds per Icarus step")
@@ -322,9 +320,6 @@ def main():
             sources += [os.path.join(ROOT, text.strip()) for text in handle if text.strip()]
     except OSError as error:
         return fail(str(error))
-    if args.block and not args.netlist:
-        return fail("--block needs --netlist")
-    sources += [os.path.abspath(path) for path in args.block]
     for path in sources + [BENCH]:
         if not os.path.isfile(path):
             return fail(f"cannot read {path}")

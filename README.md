@@ -44,6 +44,7 @@ and the [Etna-BDT measured results](doc/results.rst) are beside it in doc/.
 | `make sweep` | random top-level runs over many seeds at their own build and at F16_E4_D4_C1 |
 | `make synth` | OpenROAD flow synthesis of the default build on ASAP7, cells per unit and setup timing |
 | `make pnr` | OpenROAD flow layout of the default build unit by unit (`UNIT=name` for one), routing, DRC and timing at both corners |
+| `make pnr-binning_hier` | layout of `etn_binning` over eight instances of the lane laid out as a block (does not pass, see Known issues) |
 | `make gate` | the synthesized netlist of F16_E4_D4_C1 in one top-level run, and from X through reset in Icarus |
 | `make gate-units` | the routed netlist of every unit laid out by `make pnr`, from X through reset in Icarus |
 
@@ -127,7 +128,7 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | +423 ps before placement, no wire parasitics, 0 failing of 15,510 endpoints | `make synth` |
 | Gate-level runs of F16_E4_D4_C1, synthesized netlist | every word right | 418 words of background, and 1,519 words across a model bank swap (90 of bank 0, 1,429 of bank 1), 0 failures | `make gate` |
 | Reset from X, F16_E4_D4_C1 netlist in Icarus | every control output known | 1,190 checks passed in 82 cycles | `make gate` |
-| Layout of the default build unit by unit | every unit routed, no DRC, no negative slack at WC and BC | 12 of 12 units pass with two model banks, worst slack +36.9 ps setup and +15.1 ps hold, binning laid out as one lane, the whole binning unit not finished (Etna-BDT measured results, section 3.3) | `make pnr` |
+| Layout of the default build unit by unit | every unit routed, no DRC, no negative slack at WC and BC | 12 of 12 units pass with two model banks, worst slack +36.9 ps setup and +15.1 ps hold, binning laid out as one lane. The whole binning unit does not pass: flat it needs more memory than the machine has, and with its lanes as hard blocks (the lane block passes) it stops in the hold repair after clock tree synthesis (Etna-BDT measured results, sections 3.3 and 3.4) | `make pnr`, `make pnr-binning_hier` |
 | Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | 10 units pass in 108 cycles each on the netlists of the layouts with two model banks, the binning lane and the engine have no reset or control output | `make gate-units` |
 
 ## Known issues
@@ -136,7 +137,7 @@ Each row gives an open item and its reason.
 
 | Open item | Reason |
 |---|---|
-| The whole binning unit has no finished layout, so the feature pipeline and cut queue of `etn_binning` around its lanes are not laid out. | Flat layouts with one model bank needed more than the machine's 24 GB less the other jobs in detailed routing (above 18 GB in the first iteration), and had 3,023 hold buffers and clock latencies up to 625 ps before it. With two model banks the floorplan has been run through the power grid step only. A smaller die, a split of the unit or a layout with the lanes as hard blocks would need less memory, and none has been finished. |
+| The whole binning unit has no finished layout, so the feature pipeline and cut queue of `etn_binning` around its lanes are not laid out. | Flat, detailed routing needs more than the machine's 24 GB. With the lanes as hard blocks (`make pnr-binning_hier`) the lane block passes, but in two attempts the clock reached the lane blocks 600 to 860 ps after the clock pin, through the channels between them, and the hold repair of the features that pass from the input pins into the lanes stopped at about 3,600 buffers with up to -332 ps left (Etna-BDT measured results, section 3.4). |
 | The CI times are not those of a machine of its own, and CI has not been run on 2 cores. | The run was measured beside layouts. On 2 cores formal still runs four proofs at once beside test and mutants, and the longest spy-frame proofs (up to about 1,400 CPU-s together) may come near the per-proof, per-build and per-run limits of 2,700 s, which were set on 8 cores. |
 | The loader bound beside playback is checked loosely for loader reads that carry cut rows, and exactly for the reads after them. | The check counts a playback read only in cycles in which a loader read may go, and the specification does not give the phase of the lanes' cut reads, so the room of the cut queue is taken at its slowest. |
 | The branch of the TARGET cause of a swap cancelled at its boundary is excluded from coverage. | The cause cannot be reached through the registers (interface specification, section 12.4), and the bank proof rules it out. |
