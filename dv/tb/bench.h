@@ -643,6 +643,7 @@ class Bench {
 
   // hooks
   std::function<void(const AxilWrite&, uint64_t)> after_accept_;
+  std::function<void()> after_cycle_;  // after every cycle, with cycle_ already advanced
 
   // interrupt pin checks and service
   bool irq_check_ = false;
