@@ -2168,11 +2168,11 @@ void Bench::test_bank() {
       }
       if (marks.boundary == c) {
         if (model.active_bank() != last_active) note(kSwapsTaken);
-        for (const AxilWrite& write : b.accepted_)
+        for (const AxilWrite& write : b.acting_)
           if (write.addr == ETN_CTRL && (write_effect(write, 0).command & (ETN_CTRL_SWAP | ETN_CTRL_ABORT)))
             note(kBoundaryCommand);
       }
-      for (const AxilWrite& write : b.accepted_)
+      for (const AxilWrite& write : b.acting_)
         if (write.addr == ETN_SWAP_ORBIT && last_pending) note(kOrbitInSwap);
       last_pending = model.swap_pending();
 
