@@ -54,9 +54,12 @@ timebase            lock, phase-0 marker at an unexpected BX, off-phase
 registers           reset values, strobes, unmapped offsets, W1C and counter
                     clears against events, AW and W order, reads in the
                     write cycle and in the BVALID cycle of a write,
-                    prescale 0, 1, N, rate windows with the class 0
-                    threshold of the model at -131072, so that every
-                    unmasked valid crossing is a class 0 candidate
+                    every register read back after resets of 1 to 9
+                    cycles at every phase under error traffic
+                    (reset_short_f16, a known issue), prescale 0, 1,
+                    N, rate windows with the class 0 threshold of the
+                    model at -131072, so that every unmasked valid
+                    crossing is a class 0 candidate
 loads               400 ns latency with backpressure, LOAD while RUN is set,
                     SLVERR and DECERR in mid-image, CRC, header, length and
                     parameter errors, ABORT, LOAD twice, line and stride
@@ -784,10 +787,12 @@ cycles while a load runs. The BANK and MODEL fields of every word are compared
 with the model's, and the words with MODEL set are scored on a separate model
 that holds the image last committed into their bank.
 
-A kind of action is counted from its outcome in the model rather than from
-the write meant to cause it, except for resets and ABORTs at a commit, which
-are counted from the reset and from the ABORT accepted in its planned cycle.
-The kinds are given in the following table.
+Every write of the run is placed by its write cycle, as in section 8.1, so
+the cycles t, a and b named here are cycles in which a write acts. A kind of
+action is counted from its outcome in the model rather than from the write
+meant to cause it, except for resets and ABORTs at a commit, which are
+counted from the reset and from the ABORT written in its planned cycle. The
+kinds are given in the following table.
 
 =================================== ===============================================
 Kind                                Counted when
@@ -806,13 +811,13 @@ RUN changes                         RUN changes
 SWAPs in a load                     a SWAP is refused with LOAD_BUSY, in the reads
                                     or in the commit cycle t + 2
 resets                              reset at a random cycle
-LOADs waiting after a swap          a LOAD accepted within T_SCORE cycles of a swap
+LOADs waiting after a swap          a LOAD written within T_SCORE cycles of a swap
                                     waits for its bank
 SWAPs before an activation          a SWAP from t + 3 to a is refused (ACTIVATING)
 ABORTs in a load wait               an ABORT ends a load that waits for its bank
-ABORTs at a commit                  an ABORT is accepted in cycle t, t + 1, t + 2 or
+ABORTs at a commit                  an ABORT is written in cycle t, t + 1, t + 2 or
                                     t + 3 of a load
-boundaries in a refused LOAD        a LOAD accepted in b - 2, b - 1 or b is refused
+boundaries in a refused LOAD        a LOAD written in b - 2, b - 1 or b is refused
                                     and the swap is made at b
 LOADs with SWAP                     a SWAP in the LOAD's write is refused
                                     (WITH_LOAD)
@@ -824,8 +829,8 @@ LOADs before an activation          a LOAD from t + 3 to a is taken, and targets
                                     the bank active until a
 RUN writes at a commit              RUN is written in t + 1, t + 2 or t + 3 of a
                                     load that commits
-commands in a boundary cycle        a SWAP or ABORT is accepted in the cycle of a
-                                    due swap
+commands in a boundary cycle        a SWAP or ABORT is written in the boundary
+                                    cycle of a due swap
 resets in a load or a pending swap  a reset while a load runs, a swap is pending
                                     or a commit waits for its activation
 SWAP_ORBIT writes with a swap       SWAP_ORBIT is written while a swap is pending
@@ -842,23 +847,33 @@ The specification does not give the cycle at which the drain ends (section
 9.2), so the outcome of such a command is not known, and the run reads STATUS
 until BUSY is clear before its next action.
 
-The run is swept over seeds 1 to 50 at both builds with ``make sweep
-SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own
-F16_E4_D4_C1'``, which runs bank_random_f16 at F16_E4_D4_C1 and bank_random
-at F64_E16_D6_C4 and F16_E4_D4_C1 (the last the same runs as the first). Its
-results on the RTL of this version are given in the following table.
+The run is swept over seeds at both builds with ``make sweep SEEDS=1-20
+SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'``, which
+runs bank_random_f16 at F16_E4_D4_C1 and bank_random at F64_E16_D6_C4 and
+F16_E4_D4_C1 (the last the same runs as the first). Its results on the RTL
+of this version, with registered writes and a registered orbit marker, are
+given in the following table. Seeds 21 to 50 have not been run on it.
 
 ================= ======= ====== ================ =============== ================
 Build             Runs    Passed Every kind       Last kind first Words compared
                                                   (crossing, max)
 ================= ======= ====== ================ =============== ================
-F64_E16_D6_C4     50      50     50 of 50 seeds   12,064          990,146
-F16_E4_D4_C1      2 x 50  100    100 of 100 runs  1,869           2 x 945,031
+F64_E16_D6_C4     20      19     20 of 20 seeds   12,987          389,944
+F16_E4_D4_C1      2 x 20  34     40 of 40 runs    1,691           2 x 379,433
 ================= ======= ====== ================ =============== ================
 
+Every failed run (seed 7 at F64_E16_D6_C4, seeds 14, 15 and 17 at
+F16_E4_D4_C1) fails only in the counter reads at its end: ERR_SHORT reads
+more than the model, and the design's assertion a_counter_read fires in the
+same cycle. In the three F16_E4_D4_C1 seeds the last reset of the run was two
+cycles long. reset_short_f16 (section 3) shows that a reset of exactly two
+cycles leaves ERR_SHORT uncleared, which section 3.1 of the interface
+specification does not allow, so it is listed as a known issue. No bank,
+STATUS, IRQ_STATUS, irq or word check failed in the sweep.
+
 No run had to go past its 20,000 crossings for a missing kind. A run ends at
-the first action that starts after them, so the longest ran 21,679 crossings.
-The mean wall time of a run was 13.1 s at F64_E16_D6_C4 and 2.6 s at
+the first action that starts after them, so the longest ran 21,435 crossings.
+The mean wall time of a run was 11.5 s at F64_E16_D6_C4 and 2.6 to 3.7 s at
 F16_E4_D4_C1, two runs at a time on a shared machine.
 
 8.4 Cover points

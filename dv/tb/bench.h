@@ -533,6 +533,7 @@ class Bench {
   void test_load_twice();
   void test_stride();
   void test_reset_mid();
+  void test_reset_short();
   void test_rate();
   void write_scores();
 

@@ -1741,6 +1741,23 @@ void Bench::test_reset_mid() {
   finish();
 }
 
+// Short resets under error traffic, each length from 1 to 9 cycles at every
+// phase, then every register read back against the mirror.
+void Bench::test_reset_short() {
+  set_run(true);
+  for (int cycles = 1; cycles <= 9; ++cycles) {
+    for (int phase = 0; phase < kPhases; ++phase) {
+      start_stream();
+      run_to(crossing() + 20);
+      for (int i = 0; i < phase; ++i) tick();
+      reset(cycles);
+      check_all_registers();
+    }
+  }
+  start_stream();
+  finish();
+}
+
 void Bench::test_rate() {
   // A random model can leave class 0 silent. Its threshold is set to the
   // lowest score, so every unmasked valid crossing is a class 0 candidate.
@@ -1846,6 +1863,7 @@ int Bench::run() {
       {"abort_commit", &Bench::test_abort_commit}, {"regs_strobe", &Bench::test_regs_strobe},
       {"load_twice", &Bench::test_load_twice}, {"stride", &Bench::test_stride},
       {"reset_mid", &Bench::test_reset_mid},   {"rate", &Bench::test_rate},
+      {"reset_short", &Bench::test_reset_short},
   };
   add_spy_tests(kTests);
   add_play_tests(kTests);

@@ -154,6 +154,7 @@ Each row gives an open item and its reason.
 | The eighteen test lines that run fixed event files and images were not swept over seeds. | There the seed moves only the lock phase, the AXI4-Lite timing and idle-lane noise. |
 | play_toggle cannot run at F16_E4_D4_C1. | It waits for 4 playback reads in flight, which needs the whole 32-line buffer at 8 lines a read. |
 | The random lines of the test list other than bank_random have not been swept over seeds on the RTL of this version. | Only bank_random was swept after the second model bank was added, so the others run at seed 11 and at the seeds pinned in the test list. |
+| A reset of exactly two cycles leaves ERR_SHORT uncleared, and the design's assertion a_counter_read fires at its next read. reset_short_f16 is listed as a known issue, and bank_random fails at seeds 14, 15 and 17 at F16_E4_D4_C1 and seed 7 at F64_E16_D6_C4 in its counter reads. | The interface specification (section 3.1) has every counter cleared by any reset. Resets of 1 and 3 to 9 cycles clear it. The RTL has not been changed. |
 | The reset-from-X check of the unit netlists runs without delays. | No SDF is annotated in its Icarus runs. |
 | `etn_engine` and `etn_bin_lane` are not checked from X. | Neither has a control output. |
 | m10 and m11 are waived as equivalent by a written argument, which was read again against this loader. | The eqy run did not complete. |
