@@ -56,7 +56,8 @@ registers           reset values, strobes, unmapped offsets, W1C and counter
                     write cycle and in the BVALID cycle of a write,
                     prescale 0, 1, N, rate windows with the class 0
                     threshold of the model at -131072, so that every
-                    unmasked valid crossing is a class 0 candidate
+                    unmasked valid crossing is a class 0 candidate, every
+                    counter read from the first cycle after a reset
 loads               400 ns latency with backpressure, LOAD while RUN is set,
                     SLVERR and DECERR in mid-image, CRC, header, length and
                     parameter errors, ABORT, LOAD twice, line and stride
@@ -127,15 +128,44 @@ abort_commit_f16    The trailer beat is held and presented in a chosen cycle
                     and no irq for an aborted load, and words with MODEL and
                     trigger bits clear until the next commit, whose tables
                     are then used.
+reset_counters      Every counter is moved by traffic: each input error,
+                    an off-phase and a missing marker with ORBIT_LEN 40,
+                    rate windows of 20 words with every class threshold at
+                    -131072 and PRESCALEc at c + 2, spy frames skipped while
+                    the write channels stall, and a playback line lost to a
+                    read error after two playback frames. Every counter is
+                    read and must be non-zero in the model. One crossing of
+                    each input error follows, the last an extra event with
+                    a marker at phase 9, and reset is asserted in the next
+                    cycle for 3 cycles with events on the pins. The 18
+                    reads of ERR_SHORT to ERR_PLAY, SPY_SKIPPED, RATE_SEQ,
+                    RATE_COUNT0 to 3, ORBIT_COUNT, SPY_FRAME, PLAY_FRAME and
+                    BX_STATUS are issued back to back from the first cycle
+                    after the reset, which must accept the first of them,
+                    and each must read 0 exactly. The timebase locks again
+                    12 crossings after the reset, the traffic is repeated
+                    with PRESCALEc left at 1, and every counter is read and
+                    compared with the model again. The run is listed at
+                    F64_E16_D6_C4 and, as reset_counters_f16, at
+                    F16_E4_D4_C1.
 =================== ==========================================================
 
-Both runs use the reduced build, because the register map, the strobe rules
-and the loader commit do not depend on the build parameters. The write cycle
+regs_strobe_f16 and abort_commit_f16 use the reduced build, because the
+register map, the strobe rules and the loader commit do not depend on the
+build parameters. The write cycle
 of the ABORT is placed from the acceptance lag of a write on the idle port,
 measured at the start of the run, and a case whose trailer beat or ABORT does
 not land in the planned cycle fails as not exercised. The other load runs accept a
 commit 1 to 4 cycles after the trailer beat, and only abort_commit_f16 holds
 the block to the exact cycle.
+
+The prescale counts cannot be read. reset_counters leaves PRESCALEc at its
+reset value of 1 after the reset, so a count kept over the reset shows as a
+missing trigger bit in the words compared with the model. The run was checked
+for sensitivity by building it with the model and the register mirror keeping
+their counts, frame numbers and timebase over the reset, which failed every
+read after the reset that had a non-zero count before it, and with the model
+keeping its prescale counts, which failed on the trigger bits.
 
 4. Score check
 ==============

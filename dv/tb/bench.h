@@ -800,6 +800,12 @@ class Bench {
   void test_all_at_once();
   void test_long_random();
 
+  // counters across a reset (mix_tests.cpp)
+  void count_traffic(const LoadSpec& spec, uint32_t play_base, bool prescale);
+  void count_errors(int64_t first);
+  std::vector<ReadHandle> read_counters(bool required);
+  void test_reset_counters();
+
   bool mix_poll_on_ = false;
   size_t mix_next_reg_ = 0;
   uint64_t mix_next_access_ = 0;

@@ -42,6 +42,7 @@ void Bench::add_mix_tests(std::map<std::string, void (Bench::*)()>& tests) {
   tests["play_spy"] = &Bench::test_play_spy;
   tests["all_at_once"] = &Bench::test_all_at_once;
   tests["long_random"] = &Bench::test_long_random;
+  tests["reset_counters"] = &Bench::test_reset_counters;
 }
 
 // =============================================================================
@@ -475,6 +476,178 @@ void Bench::test_long_random() {
               static_cast<unsigned long long>(counter_reads_exact_));
   for (size_t i = 0; i < done.size(); ++i)
     if (done[i] == 0) fail(std::string("long_random: no ") + names[i] + ", the case was not exercised");
+}
+
+// =============================================================================
+// Counters across a reset
+// =============================================================================
+namespace {
+
+constexpr uint32_t kCountSpyBase   = 0x4A000F50u;
+constexpr uint32_t kCountSpyStat   = 0x4F200000u;
+constexpr uint32_t kCountPlayBase  = 0x4B000040u;
+constexpr uint32_t kCountPlayAfter = 0x4B100040u;
+constexpr uint32_t kCountPlayLines = 8;
+constexpr uint32_t kCountOrbit     = 40;
+constexpr uint32_t kCountWindow    = 20;
+constexpr int      kCountWriteLag  = 40;
+constexpr int      kCountReset     = 3;
+constexpr int      kCountUnlocked  = 12;        // crossings from the reset to the lock marker
+constexpr uint32_t kCountThreshold = 0x20000u;  // lowest 18-bit score
+constexpr uint32_t kCountPlayId    = 1;
+
+const uint32_t kCounted[] = {ETN_ERR_SHORT,     ETN_ERR_LONG,      ETN_ERR_LATE,      ETN_ERR_MISSING,
+                             ETN_ERR_EXTRA,     ETN_ERR_STRAY,     ETN_ERR_ORBIT,     ETN_ERR_PLAY,
+                             ETN_SPY_SKIPPED,   ETN_RATE_SEQ,      ETN_RATE_COUNT(0), ETN_RATE_COUNT(1),
+                             ETN_RATE_COUNT(2), ETN_RATE_COUNT(3), ETN_ORBIT_COUNT,   ETN_SPY_FRAME,
+                             ETN_PLAY_FRAME,    ETN_BX_STATUS};
+
+const EventOp kCountOps[] = {EventOp::Short,   EventOp::Long,  EventOp::Late, EventOp::Miss,
+                             EventOp::SofOpen, EventOp::Stray, EventOp::Extra};
+
+// Counters that the traffic must have moved, by the build's classes
+bool must_count(uint32_t addr) {
+  if (addr == ETN_BX_STATUS) return false;
+  for (int c = ETN_CLASSES; c < 4; ++c)
+    if (addr == ETN_RATE_COUNT(c)) return false;
+  return true;
+}
+
+}  // namespace
+
+// One crossing of each input error from crossing first on. The last is an
+// extra event with an orbit marker at phase 9, so two counters are decided
+// in the last cycle of the run.
+void Bench::count_errors(int64_t first) {
+  int64_t at = first;
+  stream_.extra_marker(first + static_cast<int64_t>(std::size(kCountOps)) - 1, kPhases - 1);
+  for (EventOp op : kCountOps) {
+    stream_.force(at, op);
+    run_to(at + 1);
+    ++at;
+  }
+  stream_.release();
+}
+
+// Skipped spy frames, orbit errors, every input error, rate windows with
+// trigger bits and playback misses, on a locked stream
+void Bench::count_traffic(const LoadSpec& spec, uint32_t play_base, bool prescale) {
+  if (prescale)
+    for (int c = 0; c < ETN_CLASSES; ++c) write(ETN_PRESCALE(c), 2 + static_cast<uint32_t>(c));
+  load(spec);
+  set_run(true);
+  write(ETN_RATE_WINDOW, kCountWindow);
+
+  // spy frames skipped while the write channels stall
+  etn::SpyRegs regs;
+  regs.enable = true;
+  regs.base = kCountSpyBase;
+  regs.stride = line_pitch();
+  regs.lines = 2;
+  regs.frames = 4;
+  regs.stat_base = kCountSpyStat;
+  mem_.set_write_latency(kCountWriteLag);
+  mem_.set_write_backpressure(0, 0, 0);
+  spy_program(regs);
+  spy_control(regs);
+  uint64_t skipped = spy_.stats().skipped;
+  uint64_t stall = static_cast<uint64_t>(etn::kSpyBuffer / (beats() + 1) + 30) * kPhases;
+  mem_.stall_writes(cycle_, cycle_ + stall);
+  run_to(crossing() + static_cast<int64_t>(stall / kPhases) + 10);
+  if (spy_.stats().skipped == skipped) fail("reset_counters: no spy frame skipped during the stall");
+
+  // a marker off phase and one missing at a wrap
+  int64_t wrap = (crossing() / kCountOrbit + 2) * kCountOrbit;
+  stream_.extra_marker(crossing() + 2, 4);
+  stream_.skip_marker(wrap);
+  run_to(wrap + 1);
+  count_errors(crossing() + 1);
+
+  // playback until two frames are done, then a line lost to a read error
+  PlaySetup setup = play_contig_setup(play_base, kCountPlayLines, 2);
+  play_store(setup);
+  play_enable(setup);
+  play_until([&] { return play_->source() && play_->taken() > 2 * kCountPlayLines; }, 400, "two playback frames");
+  uint64_t misses = play_->stats().misses;
+  mem_.inject_read(kCountPlayId, 2, kRespSlverr, AxiMem::kEveryBeat);
+  play_until([&] { return play_->stats().misses > misses; }, 400, "playmiss crossing");
+  play_disable();
+  play_until([&] { return !play_->source() && !play_->busy(); }, 400, "playback drain");
+}
+
+// Every counter read back to back, each compared with the model at its AR
+// cycle. With required set, each that the traffic moves must be non-zero.
+std::vector<ReadHandle> Bench::read_counters(bool required) {
+  std::vector<ReadHandle> reads;
+  for (uint32_t addr : kCounted) {
+    reads.push_back(axil_.read(addr, 0));
+    reads.back()->r_hold = 0;
+  }
+  if (!required) return reads;
+  wait_until([&] { return reads.back()->done; }, kAccessLimit, "counter reads");
+  std::string values;
+  for (const ReadHandle& read : reads) {
+    std::string name = find_reg(read->addr)->name;
+    values += (values.empty() ? "" : ", ") + name + " " + hex(read->rdata);
+    if (must_count(read->addr) && read->expected == 0)
+      fail("reset_counters: " + name + " is 0 in the model at cycle " + std::to_string(read->ar_cycle) +
+           ", the traffic did not move it");
+  }
+  std::printf("note: reset_counters: read from cycle %llu: %s\n", static_cast<unsigned long long>(reads.front()->ar_cycle),
+              values.c_str());
+  return reads;
+}
+
+// Counters are moved, then reset with increments in flight and read from the
+// first cycle after the reset, and moved again and read later
+void Bench::test_reset_counters() {
+  LoadSpec spec = good_load();
+  for (int c = 0; c < ETN_CLASSES; ++c) set_bits(spec.image.data(), 2 * 128 + 18 * c, 18, kCountThreshold);
+  refresh_crc(spec.image);
+
+  write(ETN_ORBIT_LEN, kCountOrbit);
+  start_stream();
+  count_traffic(spec, kCountPlayBase, true);
+  read_counters(true);
+
+  // Reset from the cycle after the last decisions, with events on the pins
+  // and no marker until the lock, so every read below must return zero
+  count_errors(crossing() + 1);
+  uint64_t released = 0;
+  uint64_t lock = 0;
+  std::vector<ReadHandle> first;
+  reset(kCountReset, [&] {
+    released = cycle_;
+    lock = cycle_ + static_cast<uint64_t>(kCountUnlocked * kPhases);
+    stream_.start(lock, kCountOrbit, kCountUnlocked);
+    checker_.lock(lock);
+    first = read_counters(false);
+  });
+  wait_until([&] { return first.back()->done; }, kAccessLimit, "counter reads after reset");
+  if (!first.front()->ar_done || first.front()->ar_cycle != released)
+    fail("reset_counters: the first read after reset was accepted at cycle " +
+         std::to_string(first.front()->ar_cycle) + ", not in the first cycle " + std::to_string(released));
+  for (const ReadHandle& read : first)
+    if (read->mask != 0xFFFFFFFFu || read->expected != 0)
+      fail("reset_counters: " + std::string(find_reg(read->addr)->name) + " read at cycle " +
+           std::to_string(read->ar_cycle) + " expects " + hex(read->expected) + " under mask " + hex(read->mask) +
+           ", not 0 exactly");
+  std::printf("note: reset_counters: reset in cycles %llu to %llu, %zu counters read at AR cycles %llu to %llu\n",
+              static_cast<unsigned long long>(released - kCountReset), static_cast<unsigned long long>(released - 1),
+              first.size(), static_cast<unsigned long long>(first.front()->ar_cycle),
+              static_cast<unsigned long long>(first.back()->ar_cycle));
+
+  AxilWrite length = write(ETN_ORBIT_LEN, kCountOrbit);
+  if (length.write_cycle >= lock) fail("reset_counters: ORBIT_LEN written after the lock marker");
+  run_to(1);
+
+  // the prescale counts are left at PRESCALE 1, where a count kept over the
+  // reset would change the trigger bits
+  count_traffic(spec, kCountPlayAfter, false);
+  read_counters(true);
+  spy_drain();
+  run_to(std::max<int64_t>(crossing() + 20, static_cast<int64_t>(options_.crossings)));
+  finish();
 }
 
 }  // namespace etna_tb
