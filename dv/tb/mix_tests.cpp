@@ -593,8 +593,8 @@ std::vector<ReadHandle> Bench::read_counters(bool required) {
       fail("reset_counters: " + name + " is 0 in the model at cycle " + std::to_string(read->ar_cycle) +
            ", the traffic did not move it");
   }
-  std::printf("note: reset_counters: read from cycle %llu: %s\n", static_cast<unsigned long long>(reads.front()->ar_cycle),
-              values.c_str());
+  std::printf("note: reset_counters: read from cycle %llu: %s\n",
+              static_cast<unsigned long long>(reads.front()->ar_cycle), values.c_str());
   return reads;
 }
 
