@@ -61,7 +61,8 @@ registers           reset values, strobes, unmapped offsets, W1C and counter
 loads               400 ns latency with backpressure, LOAD while RUN is set,
                     SLVERR and DECERR in mid-image, CRC, header, length and
                     parameter errors, ABORT, LOAD twice, line and stride
-                    across 4 KB, reset in mid-load
+                    across 4 KB, reset in mid-load, a write and two orbit
+                    markers lost to a one-cycle reset
 parameter builds    F16_E4_D4_C1, F32_E5_D5_C2, F64_E4_D4_C4 (fills the
                     sequencer), F64_E16_D8_C4
 =================== ==========================================================
@@ -77,7 +78,12 @@ the orbit pin one cycle late, in its marker cycle. The two delays are the
 constants kWriteDelay and kMarkerDelay of dv/tb/bench.h, so the model and
 every expected cycle count from the write cycle and the marker cycle as the
 specification does. A write is lost when its write cycle falls in reset, and
-so is a marker whose pin or marker cycle does. The AXI4-Lite driver requires
+so is a marker whose pin or marker cycle does (interface specification,
+section 3.1). reset_mid checks both with a one-cycle reset in cycle h + 1
+after an ORBIT_LEN write handshaken in cycle h, with the orbit pin high in h
+and in h + 1. ORBIT_LEN must read its reset value after the reset, and
+STATUS.LOCKED and BX_STATUS must read zero and no word may be released for
+the next 200 cycles. The AXI4-Lite driver requires
 BVALID exactly two cycles after the handshake cycle, and the stream driver
 puts each marker on the pin one cycle before the phase at which the timebase
 must take it.

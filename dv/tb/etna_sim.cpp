@@ -1713,6 +1713,13 @@ void Bench::test_stride() {
   finish();
 }
 
+namespace {
+
+constexpr uint32_t kLostOrbitLen = 77;
+constexpr uint64_t kLostWatch    = 200;  // cycles, beyond the release of a lock crossing
+
+}  // namespace
+
 void Bench::test_reset_mid() {
   load(good_load());
   set_run(true);
@@ -1732,6 +1739,39 @@ void Bench::test_reset_mid() {
     std::printf("note: the read presented in the first cycle after reset was not accepted in that cycle\n");
   wait_until([&] { return first->done; }, kAccessLimit, "read after reset");
   check_all_registers();
+
+  // One reset cycle h + 1 after an ORBIT_LEN write handshaken in cycle h,
+  // with the orbit pin high in h and in h + 1. The write cycle of the write
+  // and the marker cycle of the first marker fall in the reset, as does the
+  // pin cycle of the second, so all three are lost.
+  uint64_t lag = write_lag();
+  wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
+  uint64_t h = cycle_ + lag;
+  WriteHandle lost = axil_.write(ETN_ORBIT_LEN, kLostOrbitLen, 0xF, 0, 0);
+  wait_until([&] { return cycle_ == h; }, lag + 1, "handshake cycle");
+  stream_.start(h + kMarkerDelay, ETN_RST_ORBIT_LEN);
+  stream_.extra_marker(0, kMarkerDelay);
+  tick();
+  checker_.unlock();
+  rst_n_ = false;
+  tick();
+  rst_n_ = true;
+  if (!lost->accepted || lost->accept_cycle != h || lost->write_cycle != h + 1)
+    fail("reset_mid: ORBIT_LEN write accepted at cycle " + std::to_string(lost->accept_cycle) + ", planned " +
+         std::to_string(h) + ", the case was not exercised");
+
+  // ORBIT_LEN at its reset value, and no lock and no word for 20 crossings
+  read(ETN_ORBIT_LEN);
+  uint64_t quiet = cycle_ + kLostWatch;
+  while (cycle_ < quiet) {
+    read(ETN_STATUS);
+    read(ETN_BX_STATUS);
+    idle(kPhases);
+  }
+  read(ETN_ORBIT_LEN);
+  if (model_.locked()) fail("reset_mid: the model locked on a marker lost to reset");
+  std::printf("note: reset_mid: write handshaken and marker on the pin in cycle %llu, reset in cycle %llu\n",
+              static_cast<unsigned long long>(h), static_cast<unsigned long long>(h + 1));
 
   load(good_load());
   set_run(true);
