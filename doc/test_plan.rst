@@ -83,7 +83,9 @@ section 3.1). reset_mid checks both with a one-cycle reset in cycle h + 1
 after an ORBIT_LEN write handshaken in cycle h, with the orbit pin high in h
 and in h + 1. ORBIT_LEN must read its reset value after the reset, and
 STATUS.LOCKED and BX_STATUS must read zero and no word may be released for
-the next 200 cycles. The AXI4-Lite driver requires
+the next 200 cycles. A harness built to apply the write, or either marker,
+in the first cycle after the reset instead fails the run. The AXI4-Lite
+driver requires
 BVALID exactly two cycles after the handshake cycle, and the stream driver
 puts each marker on the pin one cycle before the phase at which the timebase
 must take it.
