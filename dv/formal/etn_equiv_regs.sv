@@ -270,6 +270,7 @@ module etn_equiv_regs
   assign same_state = (u_original.u_axil.aw_held == u_mutant.u_axil.aw_held) &&
       (u_original.u_axil.w_held == u_mutant.u_axil.w_held) &&
       (u_original.u_axil.b_pending == u_mutant.u_axil.b_pending) &&
+      (u_original.u_axil.wr_en == u_mutant.u_axil.wr_en) &&
       (u_original.u_axil.b_err == u_mutant.u_axil.b_err) &&
       (u_original.u_axil.aw_index == u_mutant.u_axil.aw_index) &&
       (u_original.u_axil.w_data == u_mutant.u_axil.w_data) &&
