@@ -85,14 +85,11 @@ switch -- $design {
     unit_budget output {axi_arvalid axi_araddr* axi_arlen* axi_enabled}    1700
     unit_budget input  {axi_arready axi_arshown}                           1500
     unit_budget input  {axi_rvalid axi_rdata* axi_rresp* axi_rlast}        500
-    # command pulses decoded from the AXI4-Lite pins: pins 1250, registers
-    # 450, loader 800 to its registers (LOAD starts the first read in its own
-    # cycle) or 300 to the done, error and commit pulses, registers or event
-    # input 500
-    unit_budget input  {csr_load_req csr_abort_req}                        1700
+    # ABORT from the register flops to the done, error and commit pulses:
+    # registers 1250, loader 750, registers or event input 500
     unit_budget output {csr_load_done csr_load_err model_bank_commit}     500
-    # bank being read, used in the same cycle: pins 1250, event input 415,
-    # loader 835
+    # bank being read, used in the same cycle: loader 1250 or registers 500,
+    # event input 415 or 1165, loader 835
     unit_budget input  model_bank_reading*                                 1665
   }
   etn_playback {
@@ -102,8 +99,8 @@ switch -- $design {
     # settings from register flops, busy back to the registers: 500, 800, 1200
     unit_budget input  {csr_play_en csr_play_lines* csr_play_frames*}      500
     unit_budget output csr_play_busy                                       1200
-    # orbit pin to the source flag: pins 1250, event input 300, playback
-    # 250, registers 700
+    # frame start to the source flag: event input 1550, playback 250,
+    # registers 700
     unit_budget input  play_start                                          1550
     unit_budget output csr_play_src                                        700
     # source select to the event input and back: 700, 850, 950
@@ -111,23 +108,19 @@ switch -- $design {
     unit_budget input  play_take                                           1550
   }
   etn_event_in {
-    # BX and orbit counts follow the orbit pin and the orbit length: pins
-    # 1250 or registers 500, event input 500 or 1250, registers 750
+    # BX and orbit counts follow the orbit length: registers 500, event input
+    # 1250, registers 750
     unit_budget input  csr_orbit_len*                                      500
     unit_budget output {csr_orbit* csr_bx*}                               750
     unit_budget input  play_source                                         700
     unit_budget output play_take                                           950
     unit_budget output play_start                                          950
-    # orbit pin to the bank being read by the loader: pins 1250, event input
-    # 415, loader 835. The orbit length and the loader's bank valid flags
-    # reach it from registers with 500 and 1250.
+    # loader's bank valid flags or the orbit length to the bank being read by
+    # the loader: loader 1250 or registers 500, event input 415 or 1165,
+    # loader 835
     unit_budget output model_bank_reading*                                 835
-    # SWAP strobes and ABORT decoded from the AXI4-Lite pins: pins 1250,
-    # registers 500 or 450, event input 750 or 800
-    unit_budget input  {model_bank_swap_req model_bank_swap_with_load}     1750
-    unit_budget input  csr_abort_req                                       1700
-    # commit pulse after the loader's ABORT gate: pins 1250, registers 450,
-    # loader 300, event input 500
+    # commit pulse after the loader's ABORT gate: registers 1250, loader 750,
+    # event input 500
     unit_budget input  model_bank_commit                                   2000
   }
   etn_regs {
@@ -135,13 +128,7 @@ switch -- $design {
     unit_budget input  {csr_orbit* csr_bx*}                               1750
     unit_budget input  csr_play_busy                                       1300
     unit_budget input  csr_play_src                                        1800
-    unit_budget output {csr_load_req csr_abort_req}                        800
-    unit_budget output csr_prescale_wr*                                    750
-    unit_budget output {model_bank_swap_req model_bank_swap_with_load}     750
     unit_budget input  {csr_load_done csr_load_err}                        2000
-  }
-  etn_decision {
-    unit_budget input  csr_prescale_wr*                                    1750
   }
   etn_spy {
     unit_budget input  axi_awready                                         500
