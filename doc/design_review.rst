@@ -389,3 +389,47 @@ failing case, and the plan was changed as stated.
        ABORT, and 2^31 - 1 behind swaps at the next boundary). Unit
        testbench ``bank_control``, scenario B (2^31 never swaps, 2^31 - 1
        does). Cover point ``swap_abort``.
+
+6. Review of the block edge
+===========================
+
+The paths that pass through a unit with no register, found earlier with
+OpenSTA on the synthesized units, were read against the period. The finding
+below was shown on those paths, and the design was changed as stated.
+
+.. list-table:: Block edge findings
+   :header-rows: 1
+   :widths: 6 8 30 28 28
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix, or reason for none
+     - Covered by
+   * - DR-22
+     - high
+     - A CTRL write with ABORT ran in one cycle from the AXI4-Lite AW and W
+       pins through the register decode and the loader's ABORT gate to the
+       commit input of the event input. After 1,250 ps at the pins, the
+       three units had 450, 300 and 500 ps. LOAD, SWAP, SWAP with LOAD and
+       the PRESCALE writes took the same kind of path, and the orbit marker
+       ran from its pin through the event input's bank-reading flags into
+       the loader. A command path that starts at an input pin and crosses three
+       units cannot be closed without the timing of the logic around the
+       block.
+     - The AXI4-Lite subordinate registers the write, so a write acts in the
+       cycle after its handshake and BVALID follows one cycle later, and the
+       orbit marker is registered at its pin, so the timebase runs one cycle
+       behind it (interface specification, sections 3.2 and 10.1). Every
+       command strobe and field leaves the registers from a register, and
+       the budgets of the pin paths were removed from syn/constraint.sdc.
+     - Top-level runs ``meetings_f16``, ``refusal_cycles_f16``,
+       ``reset_boundary``, ``reset_boundary_f16`` and ``abort_commit_f16``
+       and the exact counter reads of every run, at the cycles of this
+       change, not yet run. Unit testbench ``bank_control`` (every write and
+       marker driven on the pins in the cycle before it acts, BVALID in the
+       cycle after the write cycle) with the register checker (no AW or W
+       taken in the write cycle, BVALID two cycles after the handshake).
+       ``make formal``, ``bank`` tasks
+       ``control``, ``cut`` and ``reach``. OpenSTA on the synthesized
+       registers, event input, model loader, decision and playback.
