@@ -271,11 +271,11 @@ module etn_event_in
     end
   end
 
-  // The copy follows SWAP_ORBIT while no swap is pending. A SWAP write is
-  // accepted at least two cycles after a SWAP_ORBIT write, so the copy
-  // already holds the taken value in the acceptance cycle and the compare
-  // below needs no bypass. The copy is data and needs no reset, because no
-  // SWAP is taken in the first cycle after reset.
+  // The copy follows SWAP_ORBIT while no swap is pending. A SWAP acts at
+  // least three cycles after a SWAP_ORBIT write, so the copy already holds
+  // the taken value in the write cycle of the SWAP and the compare below
+  // needs no bypass. The copy is data and needs no reset, because no SWAP
+  // is taken in the first cycle after reset.
   etn_clock_gate u_swap_orbit_gate (
       .clk (clk),
       .en  (!pending_q),
