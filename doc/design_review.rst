@@ -424,9 +424,10 @@ below was shown on those paths, and the design was changed as stated.
        command strobe and field leaves the registers from a register, and
        the budgets of the pin paths were removed from syn/constraint.sdc.
      - Top-level runs ``meetings_f16``, ``refusal_cycles_f16``,
-       ``reset_boundary``, ``reset_boundary_f16`` and ``abort_commit_f16``
-       and the exact counter reads of every run, at the cycles of this
-       change, not yet run. Unit testbench ``bank_control`` (every write and
+       ``reset_boundary``, ``reset_boundary_f16``, ``abort_commit_f16``,
+       ``regs`` (reads in the write cycle and in the BVALID cycle),
+       ``reset_mid`` (a write and markers that meet a reset) and the exact
+       counter reads of every run, at the cycles of this change. Unit testbench ``bank_control`` (every write and
        marker driven on the pins in the cycle before it acts, BVALID in the
        cycle after the write cycle) with the register checker (no AW or W
        taken in the write cycle, BVALID two cycles after the handshake).

@@ -25,24 +25,37 @@ Cells are standard cells outside the RAM macros.
 ================  ======  ==========  ==========
 Unit               Cells  Sequential  RAM macros
 ================  ======  ==========  ==========
-etn_event_in       1,433         188           3
-etn_binning        4,744       1,038          68
-etn_bin_bank       5,377       1,480           0
-engines (16)      27,568         624         208
-etn_score_reduce   2,129         397           0
-etn_decision       1,663         490           0
-etn_latency_seq      565         502           0
-etn_model_loader   4,051         495           0
-etn_spy            4,542         467           9
-etn_playback       1,884         358           4
-etn_axi_port       1,315         218           0
-etn_regs           4,583       1,142           0
-total             59,854       7,399         292
+etn_event_in       1,402         189           3
+etn_binning        4,714       1,038          68
+etn_bin_bank       5,341       1,480           0
+engines (16)      27,448         624         208
+etn_score_reduce   1,744         200           3
+etn_decision       1,158         190           3
+etn_latency_seq       29           5           3
+etn_model_loader   3,929         495           0
+etn_spy            4,528         467           9
+etn_playback       1,828         358           4
+etn_axi_port       1,017         218           0
+etn_regs           3,152         800           2
+total             56,290       6,064         303
 ================  ======  ==========  ==========
 
-Units whose RTL did not change moved by up to about 150 cells between
-synthesis runs, so the margin of 146 cells below the requirement of 60,000 is
-within that spread.
+Storage that is written rarely or read at fixed cycles is held in 32x46
+register files: the words of the latency sequencer, the crossing labels and
+the thresholds of both model banks in the decision, the base scores and the
+slot class map of both banks in score reduction, and the error and rate
+counters of the registers, whose increments are committed one row a cycle.
+The flow inserts no buffer on wires that only pass a net between module
+ports (``SYNTH_INSBUF`` of syn/config.mk), which took about 1,000 cells out
+of the count. Units whose RTL did not change moved by up to about 150 cells
+between synthesis runs.
+
+The parity checks and forced branches of parity scrubbing were added to one
+engine in a copy of the RTL outside the product and synthesized alone. The
+engine grew from 1,697 to 1,948 cells, 4,016 cells for the 16 engines, and
+its worst setup slack fell from +591 to +484 ps. That is about twice the
+engines' share of the plan's estimate, so the build with parity is expected
+near 61,000 cells before the rest of parity scrubbing is added.
 
 1.2 Timing before placement
 ---------------------------
@@ -54,8 +67,8 @@ layouts of section 3.
 ==============================  ===========
 Figure                          Value
 ==============================  ===========
-Worst setup slack, WC, 400 MHz  +423 ps
-Failing setup endpoints         0 of 15,510
+Worst setup slack, WC, 400 MHz  +501 ps
+Failing setup endpoints         0 of 14,628
 Wire parasitics                 none
 Hold                            not checked
 ==============================  ===========
@@ -101,28 +114,26 @@ AXI4 port          spy W beat to the W pins                 spy 1,000, port 250,
 AXI4 port          WREADY to the spy                        pins 1,250, port 200, spy 1,050
 spy                AWREADY of the port's address queue to   port 500, spy 500, port 1,500
                    the spy's AWVALID
-event input        orbit pin or ORBIT_LEN to the BX and     pins 1,250 or registers 500, event
-                   orbit counts read by the registers       input 500 or 1,250, registers 750
+event input        ORBIT_LEN to the BX and orbit counts     registers 500, event input 1,250,
+                   read by the registers                    registers 750
 event input        playback source select to the line take  playback 700, event input 850,
                                                             playback 950
-event input        orbit pin to the frame start             pins 1,250, event input 300,
-                                                            playback 250, registers 700
-event input        orbit pin, ORBIT_LEN or the loader's     pins 1,250, registers 500 or loader
-                   bank valid flags to the banks being      1,250, event input 415, 1,165 or
-                   read, which the loader uses in the       415, loader 835
-                   same cycle
+event input        ORBIT_LEN or the loader's bank valid     registers 500 or loader 1,250,
+                   flags to the banks being read, which     event input 1,165 or 415, loader
+                   the loader uses in the same cycle        835
+model loader       ABORT from the register flops to the     registers 1,250, loader 750,
+                   load-done, load-error and commit pulses  registers or event input 500
+playback           frame start to the source flag           event input 1,550, playback 250,
+                                                            registers 700
 playback           enable and frame settings to the busy    registers 500, playback 800,
                    and source flags                         registers 1,200
-registers, loader  AXI4-Lite write to the LOAD and ABORT    pins 1,250, registers 450, loader
-                   pulses, LOAD and ABORT to the loader's   800 to its registers or 300,
-                   registers, ABORT to the load-done,       registers or event input 500
-                   load-error and commit pulses
-registers          AXI4-Lite write to the ABORT, SWAP and   pins 1,250, registers 450 or 500,
-                   SWAP-with-LOAD strobes of the event      event input 800 or 750
-                   input
-registers          AXI4-Lite write to the PRESCALE pulses   pins 1,250, registers 500,
-                                                            decision 750
 =================  =======================================  ===================================
+
+The AXI4-Lite subordinate registers every write and the event input
+registers the orbit marker at its pin, so no path starts at the AXI4-Lite
+or orbit pins and passes through a unit. The playback frame start keeps its
+earlier split of 250 ps in playback, although it now leaves the event input
+from a register, so that the playback layout of section 3 still holds.
 
 3. Layout
 =========
@@ -159,8 +170,13 @@ maximum delay.
 ---------
 
 The layouts of this section were made by ``make pnr`` from the RTL of commit
-b05c6b2, whose RTL is unchanged since, with the config and SDC of that
-commit. Up to 14 layouts, a seed sweep and test builds shared one 8-core
+b05c6b2, with the config and SDC of that commit. Since then the event input
+(registered orbit marker), the registers (registered AXI4-Lite write and
+counters in register files), score reduction, the decision and the latency
+sequencer (storage in register files) have changed, as have their port
+budgets and the flow's buffering of pass-through wires, and these units have
+not been laid out again. The bin lane, bin banks, engine, model loader, spy,
+playback and AXI4 port have the same RTL as in their layouts. Up to 14 layouts, a seed sweep and test builds shared one 8-core
 machine of 24 GB, so layouts whose routing would not fit in memory were
 paused or stopped and then resumed from their global routing
 (``PNR_RESUME=1``). Detailed routing of the engine peaked at 12.1 GB, of the
