@@ -568,14 +568,14 @@ module etn_regs
   // Commit schedule
   // ---------------------------------------------------------------------------
   // One row a cycle in a fixed round: read in slot t, written back in t + 1
-  // with its pending count and the event of that cycle. The rows of two
-  // neighbouring slots differ, so a read never meets the write of its row.
+  // with its pending count and that cycle's event. Reset holds slot_q at the
+  // last row, so no row is committed twice or read while it is written.
   always_ff @(posedge clk) begin
     if (!rst_n || slot == RowW'(Rows - 1)) slot <= '0;
     else slot <= slot + 1'b1;
   end
 
-  always_ff @(posedge clk) slot_q <= slot;
+  always_ff @(posedge clk) slot_q <= !rst_n ? RowW'(Rows - 1) : slot;
 
   assign commit_base = row_fresh[slot_q] ? '0 : commit_rdata;
   assign commit_add = row_pend[slot_q] + row_event[slot_q];
