@@ -328,12 +328,13 @@ the valids, readies, ``trig_valid`` and ``irq`` are low in every reset cycle
 and that every valid, ready, ``irq`` and AXI4-Lite output is known after
 reset and through one register read.
 
-The results of ``make gate`` are given in the following table.
+The results of ``make gate`` on the RTL of this version are given in the
+following table.
 
 =========================  =========================  ===================================
 Run                        Netlist                    Result
 =========================  =========================  ===================================
-background, 400 crossings  F16_E4_D4_C1, synthesized  418 words, 0 failures
+background, 400 crossings  F16_E4_D4_C1, synthesized  419 words, 0 failures
 model bank swap            F16_E4_D4_C1, synthesized  1,519 words (90 of bank 0, 1,429 of
                                                       bank 1), 0 failures
 reset from X               F16_E4_D4_C1, synthesized  1,190 checks passed in 82 cycles
@@ -395,7 +396,7 @@ own build and at F16_E4_D4_C1, outside CI. The random bank run starts
 loads, aborts, SWAP_ORBIT writes, swaps, RUN changes and resets at cycles
 where they meet, checks every word and every STATUS and IRQ_STATUS read
 against the reference model, and fails unless each of its 23 kinds of action
-occurred. Its sweep on the RTL of commit b05c6b2 is given in the following
+occurred. Its sweep on the RTL of this version is given in the following
 table. It was run by
 ``make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'``,
 which runs bank_random_f16 twice at F16_E4_D4_C1, once as its own build and
@@ -404,15 +405,15 @@ once as the named one.
 ================  ===============  =======  =============  ============  ==================
 Line              Build            Seeds    Words checked  Runs passing  Last kind first at
 ================  ===============  =======  =============  ============  ==================
-bank_random       F64_E16_D6_C4    1 to 50        990,146  50 of 50      crossing 12,064
-bank_random       F16_E4_D4_C1     1 to 50        945,031  50 of 50      crossing 1,869
-bank_random_f16   F16_E4_D4_C1     1 to 50        945,031  50 of 50      crossing 1,869
+bank_random       F64_E16_D6_C4    1 to 50        974,522  50 of 50      crossing 13,425
+bank_random       F16_E4_D4_C1     1 to 50        946,683  50 of 50      crossing 2,741
+bank_random_f16   F16_E4_D4_C1     1 to 50        946,683  50 of 50      crossing 2,741
 ================  ===============  =======  =============  ============  ==================
 
 Each run lasts 20,000 crossings and goes on to at most 60,000 until every
-kind has occurred. No run needed more than 21,679. At F64_E16_D6_C4 some
-kinds occur only once in some seeds, and about 17 % of the words are masked,
-mostly while the first load after each reset runs.
+kind has occurred. At F64_E16_D6_C4 some kinds occur only once in some seeds,
+and about 17 % of the words are masked, mostly while the first load after
+each reset runs.
 
 The other random lines of the test list have not been swept on the RTL of
 this version, and run at seed 11 in ``make test``. Seeds that failed in

@@ -56,7 +56,7 @@ registers           reset values, strobes, unmapped offsets, W1C and counter
                     write cycle and in the BVALID cycle of a write,
                     every register read back after resets of 1 to 9
                     cycles at every phase under error traffic
-                    (reset_short_f16, a known issue), prescale 0, 1,
+                    (reset_short_f16), prescale 0, 1,
                     N, rate windows with the class 0 threshold of the
                     model at -131072, so that every unmasked valid
                     crossing is a class 0 candidate, every counter read
@@ -890,24 +890,22 @@ SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'``, which
 runs bank_random_f16 at F16_E4_D4_C1 and bank_random at F64_E16_D6_C4 and
 F16_E4_D4_C1 (the last the same runs as the first). Its results on the RTL
 of this version, with registered writes and a registered orbit marker, are
-given in the following table. Seeds 21 to 50 have not been run on it.
+given in the following table.
 
 ================= ======= ====== ================ =============== ================
 Build             Runs    Passed Every kind       Last kind first Words compared
                                                   (crossing, max)
 ================= ======= ====== ================ =============== ================
-F64_E16_D6_C4     20      19     20 of 20 seeds   12,987          389,944
-F16_E4_D4_C1      2 x 20  34     40 of 40 runs    1,691           2 x 379,433
+F64_E16_D6_C4     50      50     50 of 50 seeds   13,425          974,522
+F16_E4_D4_C1      2 x 50  100    100 of 100 runs  2,741           2 x 946,683
 ================= ======= ====== ================ =============== ================
 
-Every failed run (seed 7 at F64_E16_D6_C4, seeds 14, 15 and 17 at
-F16_E4_D4_C1) fails only in the counter reads at its end: ERR_SHORT reads
-more than the model, and the design's assertion a_counter_read fires in the
-same cycle. In the three F16_E4_D4_C1 seeds the last reset of the run was two
-cycles long. reset_short_f16 (section 3) shows that a reset of exactly two
-cycles leaves ERR_SHORT uncleared, which section 3.1 of the interface
-specification does not allow, so it is listed as a known issue. No bank,
-STATUS, IRQ_STATUS, irq or word check failed in the sweep.
+An earlier sweep of seeds 1 to 20 failed seed 7 at F64_E16_D6_C4 and seeds
+14, 15 and 17 at F16_E4_D4_C1 in the counter reads at the end of the run,
+where ERR_SHORT read more than the model after a reset of two cycles.
+reset_short_f16 (section 3) showed the same for every two-cycle reset. The
+counter commit schedule of the registers has been fixed, and the table above
+and reset_short_f16 pass on the fixed RTL.
 
 No run had to go past its 20,000 crossings for a missing kind. A run ends at
 the first action that starts after them, so the longest ran 21,435 crossings.

@@ -85,7 +85,9 @@ The following features are built and run in the top-level tests.
   playmiss and drain.
 - AXI4 port with playback reads ahead of loader reads and at most 2 loader
   reads outstanding while playback is enabled.
-- AXI4-Lite registers with error counters, rate counters and interrupts.
+- AXI4-Lite registers with error counters, rate counters and interrupts. A
+  write is registered at the port and acts in the cycle after its handshake,
+  and the orbit marker is registered at its pin.
 - Two model banks (interface specification, section 12). A load writes the
   shadow bank while the active one triggers. Once committed, it is activated
   at the next crossing boundary when RUN is clear or no valid bank is active,
@@ -118,26 +120,30 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Load of the shadow bank at full trigger rate with a full-mode spy | no word wrong or masked, no crossing lost | none, load in 7,501 cycles against 3,571 with no crossing in flight (F64_E16_D6_C4) and in 635 cycles against 579 (F16_E4_D4_C1) | `make test SEED=11` (shadow_load, shadow_load_f16) |
 | LOAD one cycle after a swap, read latency 1 | no write into a bank a crossing in flight is tagged with | none (bound checker), wait of 41 cycles (F64_E16_D6_C4) and 37 cycles (F16_E4_D4_C1), first read in cycle s + 1 | `make test SEED=11` (load_after_swap, load_after_swap_f16) |
 | Refusals, cancellations and one-cycle meetings of the bank control | every one at its cycle | every case of the interface specification, sections 12.5 and 12.6, that can occur | `make test SEED=11` (refusals_f16, refusal_cycles_f16, meetings_f16, reset_boundary, reset_boundary_f16, first_load_f16, reload_run_clear_f16, shadow_slverr_f16, play_swap_f16) |
-| Random loads, aborts, swaps, RUN changes and resets at overlapping cycles | every word and every register outcome right, every kind of action in every run | 150 of 150 runs (50 seeds of bank_random at F64_E16_D6_C4, 990,146 words, and 50 seeds of bank_random and of bank_random_f16 at F16_E4_D4_C1, 945,031 words each), all 23 kinds of action in every run, on the RTL of commit b05c6b2 | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
+| Random loads, aborts, swaps, RUN changes and resets at overlapping cycles | every word and every register outcome right, every kind of action in every run | 150 of 150 runs (50 seeds of bank_random at F64_E16_D6_C4, 974,522 words, and 50 seeds of bank_random and of bank_random_f16 at F16_E4_D4_C1, 946,683 words each), all 23 kinds of action in every run | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
 | Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,262 of 1,262 (100.0 %), branches 651 of 651 (100.0 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; checkers apart 479 of 479 lines, 216 of 216 branches | `make coverage` |
 | Cover points of the test plan | every point hit | 68 of 68 hit | `make coverage` |
 | Formal proofs | every proof passes | 29 of 29 pass: 18 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 7 cover tasks, 1,481 s in the CI run below | `make formal` |
 | Planted faults | every row caught or proved equivalent | 43 rows (one retired): 38 caught, 2 proved equivalent (m01, m46), 2 waived by argument (m10, m11), 1 known survivor (m42) | `make mutants` |
 | CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 1,793 s wall (29.9 minutes), 7,273 CPU-s (121 CPU-minutes), with a layout and other builds running beside it at a load average of up to 37 | `bash .ci/run` |
-| Standard cells outside RAM macros, default build | at most 60,000 | 59,854, 292 RAM macros | `make synth` |
-| Worst setup slack at 400 MHz, slow corner | 0 ps or more | +423 ps before placement, no wire parasitics, 0 failing of 15,510 endpoints | `make synth` |
-| Gate-level runs of F16_E4_D4_C1, synthesized netlist | every word right | 418 words of background, and 1,519 words across a model bank swap (90 of bank 0, 1,429 of bank 1), 0 failures | `make gate` |
+| Standard cells outside RAM macros, default build | at most 60,000 | 56,290, 303 RAM macros | `make synth` |
+| Worst setup slack at 400 MHz, slow corner | 0 ps or more | +501 ps before placement, no wire parasitics, 0 failing of 14,628 endpoints | `make synth` |
+| Gate-level runs of F16_E4_D4_C1, synthesized netlist | every word right | 419 words of background, and 1,519 words across a model bank swap (90 of bank 0, 1,429 of bank 1), 0 failures | `make gate` |
 | Reset from X, F16_E4_D4_C1 netlist in Icarus | every control output known | 1,190 checks passed in 82 cycles | `make gate` |
-| Layout of the default build unit by unit | every unit routed, no DRC, no negative slack at WC and BC | 12 of 12 units pass with two model banks, worst slack +36.9 ps setup and +15.1 ps hold, binning laid out as one lane. The whole binning unit does not pass: flat it needs more memory than the machine has, and with its lanes as hard blocks (the lane block passes) it stops in the hold repair after clock tree synthesis (Etna-BDT measured results, sections 3.3 and 3.4) | `make pnr`, `make pnr-binning_hier` |
-| Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | 10 units pass in 108 cycles each on the netlists of the layouts with two model banks, the binning lane and the engine have no reset or control output | `make gate-units` |
+| Layout of the default build unit by unit | every unit routed, no DRC, no negative slack at WC and BC | on the RTL of commit b05c6b2, before the edge registers and the register-file moves: 12 of 12 units pass with two model banks, worst slack +36.9 ps setup and +15.1 ps hold, binning laid out as one lane. The whole binning unit does not pass: flat it needs more memory than the machine has, and with its lanes as hard blocks (the lane block passes) it stops in the hold repair after clock tree synthesis (Etna-BDT measured results, sections 3.3 and 3.4) | `make pnr`, `make pnr-binning_hier` |
+| Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | on the layouts of the RTL of commit b05c6b2: 10 units pass in 108 cycles each on the netlists of the layouts with two model banks, the binning lane and the engine have no reset or control output | `make gate-units` |
 
 ## Known issues
 
-Each row gives an open item and its reason.
+No version of the block has been named a release. Release 1.1 needs a
+passing layout of the whole binning unit, the first item below. Each row
+gives an open item and its reason.
 
 | Open item | Reason |
 |---|---|
 | The whole binning unit has no finished layout, so the feature pipeline and cut queue of `etn_binning` around its lanes are not laid out. | Flat, detailed routing needs more than the machine's 24 GB. With the lanes as hard blocks (`make pnr-binning_hier`) the lane block passes, but in two attempts the clock reached the lane blocks 600 to 860 ps after the clock pin, through the channels between them, and the hold repair of the features that pass from the input pins into the lanes stopped at about 3,600 buffers with up to -332 ps left (Etna-BDT measured results, section 3.4). |
+| The event input, the registers, score reduction, the decision and the latency sequencer have not been laid out since the edge registers and the register-file moves, and `make gate-units` has not been run on them. | Their layouts will be made with those of parity scrubbing, which changes most of the same units, so the layouts and unit gate-level runs of the README are those of the RTL of commit b05c6b2. |
+| Parity scrubbing will not fit the 60,000-cell limit at today's 56,290 cells. | One engine with the parity checks and forced branches, synthesized outside the product, grew by 251 cells, 4,016 for 16 engines, about twice the plan's share for the engines. The storage moves and the flow's pass-through setting took 3,564 cells out, short of the about 4,700 that parity is now expected to need (Etna-BDT measured results, section 1.1). |
 | The CI times are not those of a machine of its own, and CI has not been run on 2 cores. | The run was measured beside layouts. On 2 cores formal still runs four proofs at once beside test and mutants, and the longest spy-frame proofs (up to about 1,400 CPU-s together) may come near the per-proof, per-build and per-run limits of 2,700 s, which were set on 8 cores. |
 | The loader bound beside playback is checked loosely for loader reads that carry cut rows, and exactly for the reads after them. | The check counts a playback read only in cycles in which a loader read may go, and the specification does not give the phase of the lanes' cut reads, so the room of the cut queue is taken at its slowest. |
 | The branch of the TARGET cause of a swap cancelled at its boundary is excluded from coverage. | The cause cannot be reached through the registers (interface specification, section 12.4), and the bank proof rules it out. |
@@ -154,7 +160,6 @@ Each row gives an open item and its reason.
 | The eighteen test lines that run fixed event files and images were not swept over seeds. | There the seed moves only the lock phase, the AXI4-Lite timing and idle-lane noise. |
 | play_toggle cannot run at F16_E4_D4_C1. | It waits for 4 playback reads in flight, which needs the whole 32-line buffer at 8 lines a read. |
 | The random lines of the test list other than bank_random have not been swept over seeds on the RTL of this version. | Only bank_random was swept after the second model bank was added, so the others run at seed 11 and at the seeds pinned in the test list. |
-| A reset of exactly two cycles leaves ERR_SHORT uncleared, and the design's assertion a_counter_read fires at its next read. reset_short_f16 is listed as a known issue, and bank_random fails at seeds 14, 15 and 17 at F16_E4_D4_C1 and seed 7 at F64_E16_D6_C4 in its counter reads. | The interface specification (section 3.1) has every counter cleared by any reset. Resets of 1 and 3 to 9 cycles clear it. The RTL has not been changed. |
 | The reset-from-X check of the unit netlists runs without delays. | No SDF is annotated in its Icarus runs. |
 | `etn_engine` and `etn_bin_lane` are not checked from X. | Neither has a control output. |
 | m10 and m11 are waived as equivalent by a written argument, which was read again against this loader. | The eqy run did not complete. |
