@@ -411,9 +411,7 @@ bank_random_f16   F16_E4_D4_C1     1 to 50        946,683  50 of 50      crossin
 ================  ===============  =======  =============  ============  ==================
 
 Each run lasts 20,000 crossings and goes on to at most 60,000 until every
-kind has occurred. At F64_E16_D6_C4 some kinds occur only once in some seeds,
-and about 17 % of the words are masked, mostly while the first load after
-each reset runs.
+kind has occurred.
 
 The other random lines of the test list have not been swept on the RTL of
 this version, and run at seed 11 in ``make test``. Seeds that failed in
