@@ -266,7 +266,9 @@ one line per proof with its depth, result and run time, and it fails when a
 proof fails, is undecided, runs out of time or leaves a log that cannot be
 read. The equivalence proof of planted fault m01 (dv/formal/m01.rst) is run by
 ``make mutants`` as the check of its row, and by run_formal.sh only when it is
-named.
+named. The equivalence proofs of planted faults m42 (dv/formal/m42.rst, the
+reset value of the loader's target bank) and m46 (dv/formal/run_m46.sh) are
+run by ``make mutants`` only.
 
 The proofs are listed in the following table. Depths are solver steps. The
 latency and playback proofs run with ``multiclock on`` because of the clock

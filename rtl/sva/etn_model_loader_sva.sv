@@ -346,6 +346,20 @@ module etn_model_loader_sva
   a_valid_clear :
   assert property (@(posedge clk) disable iff (!rst_n) (valid_q & ~valid) != '0 |-> accepted_q);
 
+  // The target bank is written by every accepted start, and it is read, on
+  // the row-write bus, in the commit and in the wait for the bank, only after
+  // one since reset. Its reset value is therefore never read, which the
+  // equivalence proof of planted fault m42 (dv/formal/m42.rst) shows.
+  logic bank_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) bank_set <= 1'b0;
+    else if (accepted) bank_set <= 1'b1;
+  end
+
+  a_bank_set :
+  assert property (@(posedge clk) disable iff (!rst_n) we || commit || load_wait |-> bank_set);
+
   // The loader writes only a shadow bank that no crossing reads. While reads
   // run no activation is pending, because a commit ends the load.
   a_shadow_reads :
