@@ -40,7 +40,7 @@ and the [Etna-BDT measured results](doc/results.rst) are beside it in doc/.
 | `make test SEED=11` | tool self-test, unit testbenches and top-level harness runs from coverage builds with assertions on, onnxruntime check |
 | `make coverage` | line, branch and cover-point coverage over the test list and unit testbenches, read from the counts of the last `make test` when its seed and sources match, else from new instrumented runs |
 | `make formal` | SymbiYosys proofs of latency, tree path, AXI4 port, playback buffer, spy frames and model bank ownership |
-| `make mutants` | planted-fault runs against their tests, and the proofs of those proved equivalent (m01, m46) |
+| `make mutants` | planted-fault runs against their tests, and the proofs of those proved equivalent (m01, m42, m46) |
 | `make sweep` | random top-level runs over many seeds at their own build and at F16_E4_D4_C1 |
 | `make synth` | OpenROAD flow synthesis of the default build on ASAP7, cells per unit and setup timing |
 | `make pnr` | OpenROAD flow layout of the default build unit by unit (`UNIT=name` for one), routing, DRC and timing at both corners |
@@ -122,7 +122,7 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,262 of 1,262 (100.0 %), branches 651 of 651 (100.0 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; checkers apart 479 of 479 lines, 216 of 216 branches | `make coverage` |
 | Cover points of the test plan | every point hit | 68 of 68 hit | `make coverage` |
 | Formal proofs | every proof passes | 29 of 29 pass: 18 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 7 cover tasks, 1,481 s in the CI run below | `make formal` |
-| Planted faults | every row caught or proved equivalent | 43 rows (one retired): 38 caught, 2 proved equivalent (m01, m46), 2 waived by argument (m10, m11), 1 known survivor (m42) | `make mutants` |
+| Planted faults | every row caught or proved equivalent | 43 rows (one retired): 38 caught, 3 proved equivalent (m01, m42, m46), 2 waived by argument (m10, m11) | `make mutants` |
 | CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 1,793 s wall (29.9 minutes), 7,273 CPU-s (121 CPU-minutes), with a layout and other builds running beside it at a load average of up to 37 | `bash .ci/run` |
 | Standard cells outside RAM macros, default build | at most 60,000 | 59,854, 292 RAM macros | `make synth` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | +423 ps before placement, no wire parasitics, 0 failing of 15,510 endpoints | `make synth` |
@@ -141,7 +141,6 @@ Each row gives an open item and its reason.
 | The CI times are not those of a machine of its own, and CI has not been run on 2 cores. | The run was measured beside layouts. On 2 cores formal still runs four proofs at once beside test and mutants, and the longest spy-frame proofs (up to about 1,400 CPU-s together) may come near the per-proof, per-build and per-run limits of 2,700 s, which were set on 8 cores. |
 | The loader bound beside playback is checked loosely for loader reads that carry cut rows, and exactly for the reads after them. | The check counts a playback read only in cycles in which a loader read may go, and the specification does not give the phase of the lanes' cut reads, so the room of the cut queue is taken at its slowest. |
 | The branch of the TARGET cause of a swap cancelled at its boundary is excluded from coverage. | The cause cannot be reached through the registers (interface specification, section 12.4), and the bank proof rules it out. |
-| Planted fault m42 (the reset value of the loader's target bank) survives every test and is listed as known. | Its unit proof fails at the first cycle after reset, because the value shows on the loader's bank outputs until the first LOAD, and that every reader takes them only with a write or a commit was checked by reading the RTL, not proved. |
 | The 64:1 bin select is timed inside one engine only, from the port budget of its bin inputs. | The bin banks, engine and binning are not laid out together. |
 | A balanced clock tree of the whole block with an insertion delay near the SDC's 200 ps has not been shown. The earlier layout of the whole reduced build measured 304 to 752 ps. | The units are laid out alone, each with its own clock tree. |
 | Timing of the whole design is checked before placement only, with no wire parasitics and no hold check, and paths between units are timed only through the port budgets of syn/constraint.sdc. | The block is laid out unit by unit, with no layout of the whole. |
