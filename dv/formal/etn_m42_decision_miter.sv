@@ -3,10 +3,13 @@
 // =============================================================================
 
 // Part (b) of the m42 proof for etn_decision, the reader of load.bank in the
-// clock gates of its thresholds. Two copies get the same score, label,
-// row-write and register ports, except that their load.bank inputs are free
-// and may differ while load.we is low. Every output and every register and
-// clock gate latch of the two copies is equal in every cycle.
+// write and read ports of its threshold RAM. Two copies get the same score,
+// label, row-write and register ports, except that their load.bank inputs are
+// free and may differ while load.we is low. Every output and every register
+// and clock gate latch of the two copies is equal in every cycle, and each
+// RAM pair keeps the pin rules of the RAM lemma.
+`include "etn_m42_pair.svh"
+
 module etn_m42_decision_miter
   import etn_pkg::*;
 #(
@@ -33,10 +36,6 @@ module etn_m42_decision_miter
     input logic       [           MAX_CLASSES-1:0] prescale_wr,
     input logic                                    model_ok
 );
-
-  localparam int TScore = t_score(DEPTH, ENGINES);
-  localparam int MetaAlive = (TScore - T_META + XING_CYCLES - 1) / XING_CYCLES;
-  localparam int MetaSlots = 1 << $clog2(MetaAlive);
 
   logic clk;
 
@@ -123,36 +122,17 @@ module etn_m42_decision_miter
   // ---------------------------------------------------------------------------
   // Same power-up state, and equal state in every cycle
   // ---------------------------------------------------------------------------
-  logic [MODEL_BANKS-1:0] same_bank;
-  logic [    CLASSES-1:0] same_count;
-  logic [  MetaSlots-1:0] same_entry;
-  logic                   same_state;
+  logic [CLASSES-1:0] same_count;
+  logic               same_state;
 
-  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
-    logic [CLASSES-1:0] same_threshold;
-
-    for (genvar c = 0; c < CLASSES; c++) begin : g_class
-      assign same_threshold[c] =
-          (u_first.g_bank[b].threshold[c] == u_second.g_bank[b].threshold[c]);
-    end
-
-    assign same_bank[b] = (same_threshold == '1) &&
-        (u_first.g_bank[b].u_threshold_gate.en_latched
-        == u_second.g_bank[b].u_threshold_gate.en_latched);
-  end
+  `M42_PAIR_1R1W(u_first.u_label_ram, u_second.u_label_ram)
+  `M42_PAIR_1R1W(u_first.u_threshold_ram, u_second.u_threshold_ram)
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
     assign same_count[c] = (u_first.g_class[c].g_used.count == u_second.g_class[c].g_used.count);
   end
 
-  for (genvar i = 0; i < MetaSlots; i++) begin : g_meta
-    assign same_entry[i] = (u_first.g_meta[i].entry == u_second.g_meta[i].entry) &&
-        (u_first.g_meta[i].u_gate.en_latched == u_second.g_meta[i].u_gate.en_latched);
-  end
-
-  assign same_state = (same_bank == '1) && (same_count == '1) && (same_entry == '1) &&
-      (u_first.label_hot == u_second.label_hot) &&
-      (u_first.decide_bank == u_second.decide_bank) &&
+  assign same_state = (same_count == '1) &&
       (u_first.u_word_gate.en_latched == u_second.u_word_gate.en_latched) &&
       (word_first.word == word_second.word) && (word_first.valid == word_second.valid);
 

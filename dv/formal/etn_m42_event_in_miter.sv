@@ -215,7 +215,8 @@ module etn_m42_event_in_miter
       (u_first.phase_q == u_second.phase_q) && (u_first.bx_q == u_second.bx_q) &&
       (u_first.orbit_q == u_second.orbit_q) && (u_first.xseq_q == u_second.xseq_q) &&
       (u_first.bank_q == u_second.bank_q) && (u_first.age_q == u_second.age_q) &&
-      (u_first.run_q == u_second.run_q) && (u_first.orbit_flag_q == u_second.orbit_flag_q);
+      (u_first.run_q == u_second.run_q) && (u_first.orbit_flag_q == u_second.orbit_flag_q) &&
+      (u_first.marker_q == u_second.marker_q);
 
   assign same_bank = (u_first.active_q == u_second.active_q) &&
       (u_first.activating_q == u_second.activating_q) &&

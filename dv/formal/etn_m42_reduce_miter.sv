@@ -3,10 +3,13 @@
 // =============================================================================
 
 // Part (b) of the m42 proof for etn_score_reduce, the reader of load.bank in
-// the clock gates of its base and class map constants. Two copies get the
+// the write and read ports of its base and class map RAMs. Two copies get the
 // same leaf and row-write ports, except that their load.bank inputs are free
-// and may differ while load.we is low. Every output and every register and
-// clock gate latch of the two copies is equal in every cycle.
+// and may differ while load.we is low. Every output and every register of the
+// two copies is equal in every cycle, and each RAM pair keeps the pin rules
+// of the RAM lemma.
+`include "etn_m42_pair.svh"
+
 module etn_m42_reduce_miter
   import etn_pkg::*;
 #(
@@ -104,30 +107,12 @@ module etn_m42_reduce_miter
   // ---------------------------------------------------------------------------
   // Same power-up state, and equal state in every cycle
   // ---------------------------------------------------------------------------
-  logic [MODEL_BANKS-1:0] same_bank;
-  logic [    CLASSES-1:0] same_acc;
-  logic [     Stages-1:0] same_stage;
-  logic                   same_state;
+  logic [CLASSES-1:0] same_acc;
+  logic [ Stages-1:0] same_stage;
+  logic               same_state;
 
-  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
-    logic [CLASSES-1:0] same_base;
-    logic [  SLOTS-1:0] same_class;
-
-    for (genvar c = 0; c < CLASSES; c++) begin : g_class
-      assign same_base[c] = (u_first.g_bank[b].base[c] == u_second.g_bank[b].base[c]);
-    end
-
-    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-      assign same_class[s] = (u_first.g_bank[b].slot_class[s] == u_second.g_bank[b].slot_class[s]);
-    end
-
-    assign same_bank[b] = (same_base == '1) && (same_class == '1) &&
-        (u_first.pipe_first[b] == u_second.pipe_first[b]) &&
-        (u_first.restart[b] == u_second.restart[b]) &&
-        (u_first.from_base[b] == u_second.from_base[b]) &&
-        (u_first.g_bank[b].u_base_gate.en_latched == u_second.g_bank[b].u_base_gate.en_latched) &&
-        (u_first.g_bank[b].u_map_gate.en_latched == u_second.g_bank[b].u_map_gate.en_latched);
-  end
+  `M42_PAIR_1R1W(u_first.u_base_ram, u_second.u_base_ram)
+  `M42_PAIR_1R1W(u_first.u_map_ram, u_second.u_map_ram)
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
     assign same_acc[c] = (u_first.g_class[c].g_used.acc == u_second.g_class[c].g_used.acc);
@@ -138,10 +123,12 @@ module etn_m42_reduce_miter
         (u_first.sum_delay[k] == u_second.sum_delay[k]);
   end
 
-  assign same_state = (same_bank == '1) && (same_acc == '1) && (same_stage == '1) &&
+  assign same_state = (same_acc == '1) && (same_stage == '1) &&
+      (u_first.slot_q == u_second.slot_q) && (u_first.pipe_first == u_second.pipe_first) &&
       (u_first.pipe_valid == u_second.pipe_valid) && (u_first.pipe_last == u_second.pipe_last) &&
       (u_first.crossing_tag == u_second.crossing_tag) && (u_first.take == u_second.take) &&
       (u_first.keep == u_second.keep) && (u_first.from_acc == u_second.from_acc) &&
+      (u_first.restart == u_second.restart) && (u_first.from_base == u_second.from_base) &&
       (score_first.valid == score_second.valid);
 
   always_comb begin

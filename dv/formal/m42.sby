@@ -17,7 +17,8 @@ output("engine_e0_d5 engine prove bitwuzla")
 for words, width in ((4, 16), (8, 16), (16, 16), (32, 16), (64, 16), (128, 16), (256, 16),
                      (160, 16), (160, 13), (320, 16)):
     output(f"ram_sp_w{words}_b{width} ram prove bitwuzla")
-for words, width in ((4, 128), (32, 139), (20, 13), (40, 13), (80, 13)):
+for words, width in ((4, 128), (32, 139), (20, 13), (40, 13), (80, 13),
+                     (2, 18), (2, 20), (4, 36)):
     output(f"ram_1r1w_w{words}_b{width} ram prove bitwuzla")
 # reachability
 for unit in ("loader", "binning", "reduce", "decision", "event_in"):
@@ -71,9 +72,9 @@ elif kind == "engine":
     top("engine", ("FEATURES", "DEPTH", "ENGINE_ID"),
         f"{pins} rtl/etn_and_or3.sv rtl/etn_bin_select.sv rtl/etn_tree_level.sv rtl/etn_engine.sv")
 elif kind == "reduce":
-    top("reduce", ("ENGINES", "CLASSES"), "rtl/etn_score_reduce.sv")
+    top("reduce", ("ENGINES", "CLASSES"), f"{pins} rtl/etn_score_reduce.sv")
 elif kind == "decision":
-    top("decision", ("ENGINES", "DEPTH", "CLASSES"), "rtl/etn_decision.sv")
+    top("decision", ("ENGINES", "DEPTH", "CLASSES"), f"{pins} rtl/etn_decision.sv")
 elif kind == "event_in":
     top("event_in", ("FEATURES", "ENGINES", "DEPTH"), f"{pins} rtl/etn_event_in.sv")
 elif kind in ("sp", "1r1w"):
