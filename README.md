@@ -104,7 +104,7 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Latency of every word, every test | exactly 90 cycles | 90 to 90 cycles in all 175 runs | `make test SEED=11` |
+| Latency of every word, every test | exactly 90 cycles | 90 to 90 cycles in all 178 runs | `make test SEED=11` |
 | Events accepted | one every crossing | one word per crossing in every run, spy and playback runs included | `make test SEED=11` |
 | Full spy capture, responses at 400 ns | no truncated or skipped frame | none in 124 frames (15 rings of 8), 9.12 write beats per crossing, also with AWREADY waiting for WVALID or for WLAST and with WREADY waiting for the AW | `make test SEED=11` (spy_full_rate, spy_wfirst, spy_wlast, spy_afirst) |
 | Playback, contiguous lines at 400 ns | no lost crossing | 0 playmiss | `make test SEED=11` (play_contig) |
@@ -114,14 +114,14 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Loader reads outstanding beside playback | at most 2 | at most 2 in every playback run | `make test SEED=11` |
 | Playback with a full-mode spy and a second load, backpressure on every channel | every word right, no lost crossing | 20,096 words, 0 playmiss, load in 24,727 cycles | `make test SEED=11` (all_at_once) |
 | Score error against onnxruntime | at most 80 LSB per class | 10.1 LSB worst class, 1.2 to 1.6 LSB mean | `make test SEED=11` (ort_check on 20,000 crossings) |
-| Error counters and INPUT_ERR and ORBIT_ERR at their counting cycle | every read exact | 11,653 counter reads and 17,935 IRQ_STATUS reads compared exactly in the 175 runs | `make test SEED=11` |
+| Error counters and INPUT_ERR and ORBIT_ERR at their counting cycle | every read exact | 12,458 counter reads and 21,623 IRQ_STATUS reads compared exactly in the 178 runs | `make test SEED=11` |
 | Decision agreement | at least 99.5 % | 100 %, no disagreement | `make test SEED=11` |
 | Swap between two models that disagree, crossings in flight in every stage | every word scored by the model of its own bank, the first crossing of the new orbit on the new bank | every word right at F64_E16_D6_C4, F16_E4_D4_C1, F32_E5_D5_C2 and F64_E16_D8_C4, and with every crossing valid, at each of the 14 or 15 crossings around the boundary a word that the other bank would score differently in each of 6 swaps | `make test SEED=11` (swap, swap_f16, swap_f32, swap_d8, swap_stages, swap_stages_f16, swap_stages_f32, swap_stages_d8) |
 | Load of the shadow bank at full trigger rate with a full-mode spy | no word wrong or masked, no crossing lost | none, load in 7,501 cycles against 3,571 with no crossing in flight (F64_E16_D6_C4) and in 635 cycles against 579 (F16_E4_D4_C1) | `make test SEED=11` (shadow_load, shadow_load_f16) |
 | LOAD one cycle after a swap, read latency 1 | no write into a bank a crossing in flight is tagged with | none (bound checker), wait of 41 cycles (F64_E16_D6_C4) and 37 cycles (F16_E4_D4_C1), first read in cycle s + 1 | `make test SEED=11` (load_after_swap, load_after_swap_f16) |
 | Refusals, cancellations and one-cycle meetings of the bank control | every one at its cycle | every case of the interface specification, sections 12.5 and 12.6, that can occur | `make test SEED=11` (refusals_f16, refusal_cycles_f16, meetings_f16, reset_boundary, reset_boundary_f16, first_load_f16, reload_run_clear_f16, shadow_slverr_f16, play_swap_f16) |
 | Random loads, aborts, swaps, RUN changes and resets at overlapping cycles | every word and every register outcome right, every kind of action in every run | 150 of 150 runs (50 seeds of bank_random at F64_E16_D6_C4, 974,522 words, and 50 seeds of bank_random and of bank_random_f16 at F16_E4_D4_C1, 946,683 words each), all 23 kinds of action in every run | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
-| Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,262 of 1,262 (100.0 %), branches 651 of 651 (100.0 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; checkers apart 479 of 479 lines, 216 of 216 branches | `make coverage` |
+| Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,250 of 1,251 (99.9 %), branches 650 of 651 (99.8 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions, the missed line and arm the saturation of an error count at its commit; checkers apart 524 of 524 lines, 244 of 244 branches | `make coverage` |
 | Cover points of the test plan | every point hit | 68 of 68 hit | `make coverage` |
 | Formal proofs | every proof passes | 29 of 29 pass: 18 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 7 cover tasks, 1,481 s in the CI run below | `make formal` |
 | Planted faults | every row caught or proved equivalent | 43 rows (one retired): 38 caught, 3 proved equivalent (m01, m42, m46), 2 waived by argument (m10, m11) | `make mutants` |
