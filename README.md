@@ -147,6 +147,7 @@ gives an open item and its reason.
 | The CI times are not those of a machine of its own, and CI has not been run on 2 cores. | The run was measured beside layouts. On 2 cores formal still runs four proofs at once beside test and mutants, and the longest spy-frame proofs (up to about 1,400 CPU-s together) may come near the per-proof, per-build and per-run limits of 2,700 s, which were set on 8 cores. |
 | The loader bound beside playback is checked loosely for loader reads that carry cut rows, and exactly for the reads after them. | The check counts a playback read only in cycles in which a loader read may go, and the specification does not give the phase of the lanes' cut reads, so the room of the cut queue is taken at its slowest. |
 | The branch of the TARGET cause of a swap cancelled at its boundary is excluded from coverage. | The cause cannot be reached through the registers (interface specification, section 12.4), and the bank proof rules it out. |
+| The saturation of an error count where the register file commits it (one line and one branch arm of etn_regs) is not reached in `make test`. | No run drives one kind of error past 65,535 since its last clear. |
 | The 64:1 bin select is timed inside one engine only, from the port budget of its bin inputs. | The bin banks, engine and binning are not laid out together. |
 | A balanced clock tree of the whole block with an insertion delay near the SDC's 200 ps has not been shown. The earlier layout of the whole reduced build measured 304 to 752 ps. | The units are laid out alone, each with its own clock tree. |
 | Timing of the whole design is checked before placement only, with no wire parasitics and no hold check, and paths between units are timed only through the port budgets of syn/constraint.sdc. | The block is laid out unit by unit, with no layout of the whole. |
