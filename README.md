@@ -148,6 +148,7 @@ gives an open item and its reason.
 | The loader bound beside playback is checked loosely for loader reads that carry cut rows, and exactly for the reads after them. | The check counts a playback read only in cycles in which a loader read may go, and the specification does not give the phase of the lanes' cut reads, so the room of the cut queue is taken at its slowest. |
 | The branch of the TARGET cause of a swap cancelled at its boundary is excluded from coverage. | The cause cannot be reached through the registers (interface specification, section 12.4), and the bank proof rules it out. |
 | The saturation of an error count where the register file commits it (one line and one branch arm of etn_regs) is not reached in `make test`. | No run drives one kind of error past 65,535 since its last clear. |
+| The latency sequencer releases the word held in the slot of the due crossing without comparing the word's crossing tag with that crossing. | The held words moved into a register file that is read in phase 9, and no compare of the tag read from it was added. Constant latency is still proved by the latency proof, and the testbench checks the crossing id of every word. |
 | The 64:1 bin select is timed inside one engine only, from the port budget of its bin inputs. | The bin banks, engine and binning are not laid out together. |
 | A balanced clock tree of the whole block with an insertion delay near the SDC's 200 ps has not been shown. The earlier layout of the whole reduced build measured 304 to 752 ps. | The units are laid out alone, each with its own clock tree. |
 | Timing of the whole design is checked before placement only, with no wire parasitics and no hold check, and paths between units are timed only through the port budgets of syn/constraint.sdc. | The block is laid out unit by unit, with no layout of the whole. |
