@@ -423,20 +423,20 @@ earlier sweeps are pinned as lines of their own in the test list and run in
 
 ``bash .ci/run`` was run on a clean clone with an empty HOME on 8 cores. Its
 targets ran side by side (coverage after test) and took the wall and CPU
-times given in the following table. A layout and other builds ran on the
-same machine at a load average of up to 37, so these are not the times of a
-machine of its own.
+times given in the following table. The machine had no layout running, but
+other builds ran on it at times, so these are not the times of a machine of
+its own.
 
 ============================  ======  =====
 Target                        Wall s  CPU s
 ============================  ======  =====
-lint                             471    103
-elab                              55     16
-test                           1,773  2,607
-coverage                           2      2
-formal                         1,483  2,071
-mutants                        1,508  2,457
-whole run, installs included   1,793  7,273
+lint                             278    117
+elab                              48     19
+test                             981  2,599
+coverage                           3      3
+formal                           994  2,184
+mutants                        1,194  3,201
+whole run, installs included   1,212  8,140
 ============================  ======  =====
 
 Test runs the list once on coverage builds, and coverage reads those counts.

@@ -123,9 +123,9 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Random loads, aborts, swaps, RUN changes and resets at overlapping cycles | every word and every register outcome right, every kind of action in every run | 150 of 150 runs (50 seeds of bank_random at F64_E16_D6_C4, 974,522 words, and 50 seeds of bank_random and of bank_random_f16 at F16_E4_D4_C1, 946,683 words each), all 23 kinds of action in every run | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
 | Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,250 of 1,251 (99.9 %), branches 650 of 651 (99.8 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions, the missed line and arm the saturation of an error count at its commit; checkers apart 524 of 524 lines, 244 of 244 branches | `make coverage` |
 | Cover points of the test plan | every point hit | 68 of 68 hit | `make coverage` |
-| Formal proofs | every proof passes | 29 of 29 pass: 18 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 7 cover tasks, 1,481 s in the CI run below | `make formal` |
-| Planted faults | every row caught or proved equivalent | 43 rows (one retired): 38 caught, 3 proved equivalent (m01, m42, m46), 2 waived by argument (m10, m11) | `make mutants` |
-| CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 1,793 s wall (29.9 minutes), 7,273 CPU-s (121 CPU-minutes), with a layout and other builds running beside it at a load average of up to 37 | `bash .ci/run` |
+| Formal proofs | every proof passes | 29 of 29 pass: 18 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 7 cover tasks, 994 s in the CI run below | `make formal` |
+| Planted faults | every row caught or proved equivalent | 49 rows (one retired): 44 caught, 3 proved equivalent (m01, m42, m46), 2 waived by argument (m10, m11) | `make mutants` |
+| CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 1,212 s wall (20.2 minutes), 8,140 CPU-s (136 CPU-minutes), with other builds starting beside it | `bash .ci/run` |
 | Standard cells outside RAM macros, default build | at most 60,000 | 56,290, 303 RAM macros | `make synth` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | +501 ps before placement, no wire parasitics, 0 failing of 14,628 endpoints | `make synth` |
 | Gate-level runs of F16_E4_D4_C1, synthesized netlist | every word right | 419 words of background, and 1,519 words across a model bank swap (90 of bank 0, 1,429 of bank 1), 0 failures | `make gate` |
