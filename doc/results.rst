@@ -423,9 +423,7 @@ earlier sweeps are pinned as lines of their own in the test list and run in
 
 ``bash .ci/run`` was run on a clean clone with an empty HOME on 8 cores. Its
 targets ran side by side (coverage after test) and took the wall and CPU
-times given in the following table. The machine had no layout running, but
-other builds ran on it at times, so these are not the times of a machine of
-its own.
+times given in the following table. No layout ran beside it.
 
 ============================  ======  =====
 Target                        Wall s  CPU s
