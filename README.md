@@ -164,6 +164,6 @@ gives an open item and its reason.
 | The reset-from-X check of the unit netlists runs without delays. | No SDF is annotated in its Icarus runs. |
 | `etn_engine` and `etn_bin_lane` are not checked from X. | Neither has a control output. |
 | m10 and m11 are waived as equivalent by a written argument, which was read again against this loader. | The eqy run did not complete. |
-| The proof of m42 joins its loader miter and the miters of the units that read the target bank by a written argument (dv/formal/m42.rst), not by one proof of the whole design. | Each part is proved unbounded, and a proof of the loader with all its readers at once did not close in minutes. |
+| The proof of m42 joins its loader miter and the miters of the units that read the target bank by a written argument (dv/formal/m42.rst), not by one proof of the whole design. | Each part is proved unbounded at F16_E4_D4_C1 (the engine also at DEPTH 5), and the join relies on there being no combinational path back into the loader from its readers, which was read from the RTL. |
 | Only small rate windows have been simulated, not the 40,000,000-word default. | The default window is 400,000,000 cycles. |
 | A load with a MODEL_LINE of 16 bytes runs about 2.8 times slower than a contiguous one at 40 cycles of read latency. | Each line is read as a one-beat burst. |
