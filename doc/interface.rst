@@ -20,7 +20,9 @@ event window opened. It accepts one event every crossing and has no dead time.
 A model image is read from host memory over an AXI4 manager port and checked
 with a CRC-32 before it is committed. The block holds two model banks, so a
 new model can be loaded while the active one keeps triggering and is swapped
-in at an orbit boundary (section 12). Software controls the block through
+in at an orbit boundary (section 12). The node tables carry parity, checked
+on every read and by scrub crossings that software places in empty parts of
+the orbit (section 13). Software controls the block through
 32-bit AXI4-Lite registers and one interrupt line.
 
 1.1 Parameters
@@ -105,7 +107,8 @@ low, and in the cycle in which it is sampled low:
 Reset returns every register to its reset value, clears MODEL_OK, every counter,
 every pending interrupt and the timebase lock, and abandons a load. It makes
 bank 0 active, clears the valid bit of both model banks and drops a pending
-swap or activation (section 12). RAM contents
+swap or activation (section 12). It also clears the parity state of section
+13.6. RAM contents
 are not reset and are not used until a load commits. The AXI4 counterparts must
 be reset with the block, as AXI requires, so no response to an earlier request
 can arrive after reset. In the first cycle with ``rst_n`` high every port may
@@ -210,6 +213,7 @@ long     2     no tlast on beat BEATS-1                          ERR_LONG
 late     3     not ended by phase 9                              ERR_LATE
 missing  4     no event took the slot                            ERR_MISSING
 playmiss 5     playback line not available (section 11)          ERR_PLAY
+scrub    6     scrub crossing, word only (section 13.3)          none
 ======== ===== ================================================= ============
 
 Every crossing whose status is not valid is evaluated as the known invalid
@@ -277,9 +281,13 @@ A crossing is unmasked when all of these hold:
 * the model bank that the crossing took (section 12.1) was valid in cycle 0
   of the crossing.
 
+A scrub crossing (section 13.3) is masked, because its word carries STATUS
+SCRUB.
+
 A load writes only a bank that no crossing in flight reads, so a load never
 masks a crossing of the active bank. A class c is a
-candidate when the crossing is unmasked and its class bit is set. The trigger
+candidate when the crossing is unmasked, its class bit is set and its PERR
+bit (section 13.1) is clear. The trigger
 bit c is then decided by the prescale PRESCALE[c] and a per-class counter that
 starts at 0:
 
@@ -324,6 +332,7 @@ Bits      Field  Meaning
 113       MODEL  model bank of the crossing valid in cycle 0
 114       OERR   orbit marker error in this crossing
 115       BANK   model bank of the crossing
+119:116   PERR   parity failure per class (section 13.1)
 127:120   SEQ    crossing sequence number, low 8 bits, 0 at the lock crossing
 ========= ====== ==========================================================
 
@@ -631,7 +640,7 @@ The registers are listed in the following table. Offsets are in bytes.
 Offset Name           Access Reset        Content
 ====== ============== ====== ============ ======================================
 0x000  ID             RO     0x45544E41   "ETNA"
-0x004  VERSION        RO     0x00010001   major 1, minor 1
+0x004  VERSION        RO     0x00010002   major 1, minor 2
 0x008  BUILD          RO     build        7:0 FEATURES, 12:8 ENGINES,
                                           19:16 DEPTH, 26:24 CLASSES
 0x010  CTRL           RW     0            see 10.3
@@ -679,6 +688,14 @@ Offset Name           Access Reset        Content
 0x14C  PLAY_FRAMES    RW     0            5:0 frame stores, 1 to 32
 0x150  PLAY_PARK      RW     0            4:0 park store
 0x154  PLAY_FRAME     RO     0            number of the last finished frame
+0x180  SCRUB          RW     0            11:0 FIRST, 27:16 LAST, 31 EN
+0x184  SCRUB_STEP     RO     0            7:0 STEP0, 15:8 STEP1
+0x188  SCRUB_PASS     RO     0            15:0 PASS0, 31:16 PASS1
+0x18C  ERR_PARITY     RC     0            15:0 crossings with a parity failure
+0x190  PERR_INFO      RO     0            11:0 BX, 15:12 PERR, 16 BANK,
+                                          17 SCRUB, 31:24 STEP
+0x194  PERR_ORBIT     RO     0            15:0 orbit count, low 16 bits
+0x198  PARITY_INJECT  RW     0            15:0 WORD, 23:16 LANES, 31 ARM
 ====== ============== ====== ============ ======================================
 
 RC counters are 16 bits and saturate at 65535. A write of any value clears
@@ -737,6 +754,8 @@ Bits  Name       Meaning
 14    VALID1     model bank 1 holds a committed model
 15    SWAP_PEND  a swap is pending
 19:16 SWAP_CAUSE result of the last SWAP or pending swap (section 12.5)
+20    PERR0      bank 0 reported a parity failure (section 13.5)
+21    PERR1      bank 1 reported a parity failure
 ===== ========== =======================================================
 
 The interrupt bits of IRQ_STATUS and IRQ_ENABLE are given in the following
@@ -760,6 +779,7 @@ Bit  Name        Event
 9    PLAY_ERR    playback line missed or read error
 10   SWAP_DONE   model banks swapped
 11   SWAP_ERR    SWAP refused, or pending swap cancelled
+12   PERR        parity failure (section 13.5)
 ==== =========== ======================================================
 
 10.4 Meeting points
@@ -1210,3 +1230,192 @@ reset, whose write cycle is the second        refused (UNLOCKED), a LOAD starts
                                               in its write cycle, STATUS reads
                                               its reset value
 ============================================= ==================================
+
+13. Parity scrubbing
+====================
+
+13.1 Node parity
+----------------
+
+Every node word of both model banks carries an even-parity bit. The node
+word in the tables is 14 bits: the feature index and the bin cut of section
+8.1 in bits 12 to 0 and the parity bit in bit 13, so the XOR of all 14 bits
+is 0. The loader computes the bit when it writes a node row, so the image,
+its CRC-32 and the tools are unchanged. Bits 15 to 13 of a node field in the
+image are not written into the tables.
+
+Every node read of every crossing is checked. A read of engine e at level l
+in slot s whose word has odd parity is a failure of slot s. The failure goes
+to the class that owns slot s by the slot class map of the crossing's bank,
+and the crossing's PERR field (section 7) has bit c set when a failure of
+any slot of class c occurred in any engine at any level. A failure of a slot
+whose class is at or above CLASSES is not reported.
+
+PERR is reported only for a crossing whose MODEL bit is set, because an
+invalid bank may hold rows not yet written or never written since power-up.
+A crossing whose MODEL bit is clear has PERR 0 and never counts a failure.
+A crossing has a parity failure when its PERR field is not zero.
+
+A class with its PERR bit set is masked: its trigger bit is clear and it is
+not a candidate for its prescale counter (section 5.4). The other classes of
+the crossing are decided as usual. Its score and class bit are still
+reported, and they are the sums of the leaves actually read, so they follow
+the path that the failing word gave.
+
+The tables below are not covered by parity, and an upset in them is not
+detected:
+
+* the leaf tables,
+* the cut tables,
+* the decision constants (base scores, thresholds and slot class map).
+
+Parity misses an even number of flipped bits in one node word.
+
+13.2 Test injection
+-------------------
+
+PARITY_INJECT lets software test the error path. When its ARM bit is set,
+the next load writes one chosen node row with the parity bit inverted. The
+loader takes PARITY_INJECT with MODEL_BASE, MODEL_LEN, MODEL_LINE and
+MODEL_STRIDE in the write cycle of a LOAD that is neither ignored nor
+refused (sections 9.2 and 12.5), and ARM then reads 0 from the next cycle. A
+LOAD that is ignored or refused leaves ARM set. WORD gives the index of the
+image word, counted from the header at 0. When that word is a node row, the
+node of engine 8g + i in it is written with the parity bit inverted for every
+bit i set in LANES, where g is the group of the row. A WORD that is not a
+node row injects nothing.
+
+Every crossing that reads such a node, by its tree path or by scrubbing,
+then reports a failure while the bank holds that load. A PARITY_INJECT write
+while a load runs applies to the next load.
+
+13.3 Scrub crossings
+--------------------
+
+A scrubber reads every node row of the active bank, and of a valid shadow
+bank, in crossings that software places where it knows the input to be empty
+(the abort gap of the orbit, for example). The SCRUB register holds an
+enable and a BX window from FIRST to LAST. A BX lies in the window when
+FIRST <= BX <= LAST, or, when FIRST > LAST, when BX >= FIRST or BX <= LAST,
+so the window wraps past the last BX of the orbit.
+
+A crossing is a scrub crossing when, in its cycle 0, SCRUB.EN is set, its BX
+(the BX of its word) lies in the window and its event comes from the stream.
+A crossing fed by playback is never a scrub crossing, because a replayed
+frame may place filled crossings anywhere in the orbit. A write to SCRUB in
+write cycle w applies to the crossings whose cycle 0 follows w, as a RUN
+write does.
+
+A scrub crossing's event is framed and counted as usual (section 4.1), but
+it is not evaluated. The word of a scrub crossing carries STATUS SCRUB (6)
+in place of the event's status, so its trigger bits are clear and its
+feature beats in a spy line are zero. Its BANK, MODEL, PERR, BX, ORBIT, RUN
+and SEQ fields are those of any crossing, and PLAY is clear.
+
+Each bank b has a step count STEP_b of DEPTH bits. A scrub crossing of bank
+b takes STEP_b in its cycle 0, and STEP_b advances by one at the end of that
+cycle, wrapping from 2^DEPTH - 1 to 0. In such a crossing every engine and
+every slot ignores the compares: level l takes bit l of the step as its
+branch (1 goes right). Level l therefore reads, in all ten slots of every
+engine, node j of the level, where the path bits 0 to l - 1 of the step spell
+j as in section 5.2 (bit 0 is the level 0 branch), and the leaf read is leaf
+STEP of each slot. Each of these reads is checked as in section 13.1. The
+scores of the crossing are the base scores plus the sums of those leaves,
+with the saturation of section 5.3, so the rows read can be predicted.
+
+Any 2^(DEPTH-1) scrub crossings of one bank whose steps run from a multiple
+of 2^(DEPTH-1) read every node row of the bank once, 32 crossings at DEPTH 6
+and 128 at DEPTH 8. Such a run is a pass. The pass count PASS_b advances at
+the end of cycle T_SCORE + 1 of each scrub crossing of bank b whose step has
+its low DEPTH - 1 bits all set and whose MODEL bit is set, so a pass that
+software sees as counted has had all of its checks decided. PASS_b wraps at
+65536.
+
+When a load into bank b commits (the end of cycle t + 2, section 9.1), STEP_b
+and PASS_b restart at 0 and read 0 from cycle t + 3. No scrub crossing of
+bank b is in flight at its commit, because the load waited for them before
+its first write (section 12.2).
+
+13.4 Bank of a scrub crossing
+-----------------------------
+
+Let A be the bank that a crossing takes in its cycle 0 by section 12.1 and S
+the other bank. A scrub crossing takes A or S by an alternation bit that
+reset clears:
+
+* when S is valid and STATUS.BUSY is clear at the start of cycle 0, the
+  crossing takes A if the bit is 0 and S if it is 1, and the bit toggles at
+  the end of cycle 0,
+* otherwise the crossing takes A and the bit is unchanged.
+
+A scrub crossing that takes S is one more crossing that took S in the sense
+of section 12.2, so a LOAD into S written in its cycle 0 or later waits for
+its cycle T_SCORE before its first write. Its word carries BANK S and MODEL
+as the valid bit of S in cycle 0, and every table it reads, leaves and
+constants included, comes from S.
+
+13.5 Errors, counters and capture
+---------------------------------
+
+A parity failure is decided in cycle T_SCORE of its crossing. A failure
+decided in cycle d increments ERR_PARITY, sets the PERR bit of IRQ_STATUS and
+sets the sticky error bit of the crossing's bank (STATUS.PERR0 or PERR1) at
+the end of cycle d + 1, so a read accepted in cycle d + 2 or later sees them.
+ERR_PARITY is an RC counter as in section 10.2 and counts crossings, not
+reads.
+
+The sticky bit of bank b is cleared when a load into bank b commits, at the
+end of cycle t + 2, and not when the LOAD is accepted, because crossings of
+the old contents can still report failures while the load waits. Those
+failures are still counted and captured.
+
+The first failure after the PERR bit of IRQ_STATUS was clear is captured in
+PERR_INFO and PERR_ORBIT with its crossing's BX, low 16 bits of the orbit
+count, bank, PERR field, scrub flag and, for a scrub crossing, its step
+(0 otherwise). The capture is made at the end of cycle d + 1 when the PERR
+bit reads clear in cycle d + 1 or a W1C of the PERR bit is written in cycle
+d + 1, and it is held until the bit is cleared. A failure decided in the
+cycle before a W1C of the bit is written therefore leaves the bit set and is
+captured. Engine and level are not captured.
+
+A failure needs software to act. It reloads the bank into the shadow and
+swaps, or reloads with RUN clear. The block never rewrites a row itself,
+because the only good copy is the image in host memory.
+
+13.6 Reset and meeting points
+-----------------------------
+
+Reset clears SCRUB, PARITY_INJECT, both step and pass counts, the alternation
+bit, ERR_PARITY, both sticky bits and the capture. No crossing exists until
+the timebase locks again, so a reset in the middle of a window ends the
+window's scrub crossings, and a read in the first cycle after the reset
+returns the reset values.
+
+Where two events meet, the outcome is given in the following table.
+
+=============================================== ===============================
+Case                                            Outcome
+=============================================== ===============================
+SCRUB written in cycle 0 of a crossing          that crossing uses the old
+                                                value, the next one the new
+LOAD written in cycle 0 of a scrub crossing     the crossing takes S by the
+that takes S                                    rule of 13.4, and the load into
+                                                S waits for its cycle T_SCORE
+LOAD accepted while a scrub crossing of S is    the load waits for the
+in flight                                       crossing's cycle T_SCORE, and
+                                                later scrub crossings take A
+swap or activation in cycle 0 of a scrub        A and S are the banks after the
+crossing                                        swap or activation
+swap at the boundary of BX 0 inside a window    the BX 0 crossing is a scrub
+that wraps                                      crossing of the new banks
+playback becoming the source in cycle 0 of a    not a scrub crossing, and no
+crossing in the window                          step advances
+stream becoming the source again in the window  a scrub crossing from that
+                                                crossing on
+PARITY_INJECT written during a load             applies to the next load
+failure decided in the cycle before a W1C of    PERR stays set, the capture
+PERR is written                                 takes the new failure
+commit into bank b and a failure of bank b      cannot occur, because no
+                                                crossing of b is in flight at
+                                                the commit
+=============================================== ===============================

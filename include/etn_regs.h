@@ -48,10 +48,17 @@
 #define ETN_PLAY_FRAMES     0x14Cu
 #define ETN_PLAY_PARK       0x150u
 #define ETN_PLAY_FRAME      0x154u
+#define ETN_SCRUB           0x180u
+#define ETN_SCRUB_STEP      0x184u
+#define ETN_SCRUB_PASS      0x188u
+#define ETN_ERR_PARITY      0x18Cu
+#define ETN_PERR_INFO       0x190u
+#define ETN_PERR_ORBIT      0x194u
+#define ETN_PARITY_INJECT   0x198u
 
 /* Values */
 #define ETN_ID_VALUE        0x45544E41u
-#define ETN_VERSION_VALUE   0x00010001u
+#define ETN_VERSION_VALUE   0x00010002u
 
 /* BUILD fields */
 #define ETN_BUILD_FEATURES(v)  ((v) & 0xFFu)
@@ -86,6 +93,9 @@
 #define ETN_STATUS_VALID(b)   (1u << (13 + (b)))
 #define ETN_STATUS_SWAP_PEND  (1u << 15)
 #define ETN_STATUS_SWAP_CAUSE(v)  (((v) >> 16) & 0xFu)
+#define ETN_STATUS_PERR0      (1u << 20)
+#define ETN_STATUS_PERR1      (1u << 21)
+#define ETN_STATUS_PERR(b)    (1u << (20 + (b)))
 
 /* Load causes */
 #define ETN_CAUSE_NONE      0u
@@ -124,6 +134,28 @@
 #define ETN_IRQ_PLAY_ERR    (1u << 9)
 #define ETN_IRQ_SWAP_DONE   (1u << 10)
 #define ETN_IRQ_SWAP_ERR    (1u << 11)
+#define ETN_IRQ_PERR        (1u << 12)
+
+/* SCRUB fields */
+#define ETN_SCRUB_EN                 (1u << 31)
+#define ETN_SCRUB_WINDOW(first, last) (((first) & 0xFFFu) | (((last) & 0xFFFu) << 16))
+#define ETN_SCRUB_STEP_OF(v, b)      (((v) >> (8 * (b))) & 0xFFu)
+#define ETN_SCRUB_PASS_OF(v, b)      (((v) >> (16 * (b))) & 0xFFFFu)
+
+/* PERR_INFO fields */
+#define ETN_PERR_INFO_BX(v)     ((v) & 0xFFFu)
+#define ETN_PERR_INFO_PERR(v)   (((v) >> 12) & 0xFu)
+#define ETN_PERR_INFO_BANK(v)   (((v) >> 16) & 0x1u)
+#define ETN_PERR_INFO_SCRUB(v)  (((v) >> 17) & 0x1u)
+#define ETN_PERR_INFO_STEP(v)   (((v) >> 24) & 0xFFu)
+
+/* PARITY_INJECT fields */
+#define ETN_INJECT_ARM               (1u << 31)
+#define ETN_INJECT(word, lanes)      (((word) & 0xFFFFu) | (((lanes) & 0xFFu) << 16))
+
+/* Trigger word PERR field, bit number in the 128-bit word, and the scrub event status */
+#define ETN_WORD_PERR        116
+#define ETN_EVENT_SCRUB      6u
 
 /* Reset values */
 #define ETN_RST_MODEL_LINE    4096u

@@ -19,6 +19,10 @@ interface etn_bank_if #(
   logic [ DEPTH-1:0][FEATURES*BIN_W-1:0] level_bins;
   logic [ DEPTH-1:0]                     level_model_bank;
 
+  // scrub crossing in the compare cycle of each level, and its forced branch
+  logic [ DEPTH-1:0]                     level_force;
+  logic [ DEPTH-1:0]                     level_branch;
+
   // registered leaf stage
   logic                                  leaf_valid;
   logic [SLOT_W-1:0]                     leaf_slot;
@@ -33,6 +37,8 @@ interface etn_bank_if #(
       output level_slot,
       output level_bins,
       output level_model_bank,
+      output level_force,
+      output level_branch,
       output leaf_valid,
       output leaf_slot,
       output leaf_tag,
@@ -46,6 +52,8 @@ interface etn_bank_if #(
       input level_slot,
       input level_bins,
       input level_model_bank,
+      input level_force,
+      input level_branch,
       input leaf_valid,
       input leaf_slot,
       input leaf_tag,

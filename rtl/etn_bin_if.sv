@@ -11,7 +11,27 @@ interface etn_bin_if;
   logic [      TAG_W-1:0] tag;
   logic [     BANK_W-1:0] bank;
   logic                   model_bank;
+  logic                   scrub;
+  logic [     STEP_W-1:0] step;
 
-  modport src(output valid, output beat, output values, output tag, output bank, output model_bank);
-  modport dst(input valid, input beat, input values, input tag, input bank, input model_bank);
+  modport src(
+      output valid,
+      output beat,
+      output values,
+      output tag,
+      output bank,
+      output model_bank,
+      output scrub,
+      output step
+  );
+  modport dst(
+      input valid,
+      input beat,
+      input values,
+      input tag,
+      input bank,
+      input model_bank,
+      input scrub,
+      input step
+  );
 endinterface : etn_bin_if

@@ -79,6 +79,30 @@ interface etn_csr_if;
   logic                                     play_done;
   logic                                     play_err;
 
+  // scrub control and step counts
+  logic                                     scrub_en;
+  logic        [                  BX_W-1:0] scrub_first;
+  logic        [                  BX_W-1:0] scrub_last;
+  logic        [    MODEL_BANKS*STEP_W-1:0] scrub_step;
+
+  // parity injection of the next load, taken in the write cycle of its LOAD
+  logic                                     inject_arm;
+  logic        [            INJ_WORD_W-1:0] inject_word;
+  logic        [          ENGINE_GROUP-1:0] inject_lanes;
+  logic                                     inject_take;
+
+  // Parity failure and completed pass of a crossing, decided in its cycle
+  // T_SCORE and presented in the cycle after
+  logic                                     perr_valid;
+  logic        [           MAX_CLASSES-1:0] perr_classes;
+  logic                                     perr_bank;
+  logic                                     perr_scrub;
+  logic        [                STEP_W-1:0] perr_step;
+  logic        [                  BX_W-1:0] perr_bx;
+  logic        [                      15:0] perr_orbit;
+  logic                                     pass_done;
+  logic                                     pass_bank;
+
   modport regs(
       output run,
       output orbit_len,
@@ -154,10 +178,27 @@ interface etn_csr_if;
       output err_missing,
       output err_extra,
       output err_stray,
-      output err_orbit
+      output err_orbit,
+      input scrub_en,
+      input scrub_first,
+      input scrub_last,
+      output scrub_step
   );
 
-  modport decision(input prescale, input prescale_wr, input model_ok);
+  modport decision(
+      input prescale,
+      input prescale_wr,
+      input model_ok,
+      output perr_valid,
+      output perr_classes,
+      output perr_bank,
+      output perr_scrub,
+      output perr_step,
+      output perr_bx,
+      output perr_orbit,
+      output pass_done,
+      output pass_bank
+  );
 
   modport loader(
       input model_base,
@@ -166,6 +207,10 @@ interface etn_csr_if;
       input model_stride,
       input load_req,
       input abort_req,
+      input inject_arm,
+      input inject_word,
+      input inject_lanes,
+      output inject_take,
       output model_ok,
       output load_busy,
       output load_drain,

@@ -12,6 +12,8 @@ interface etn_feat_if;
   logic [ TAG_W-1:0] tag;
   logic [BANK_W-1:0] bank;
   logic              model_bank;
+  logic              scrub;
+  logic [STEP_W-1:0] step;
   logic              lead;
 
   modport src(
@@ -22,6 +24,8 @@ interface etn_feat_if;
       output tag,
       output bank,
       output model_bank,
+      output scrub,
+      output step,
       output lead
   );
   modport dst(
@@ -32,6 +36,8 @@ interface etn_feat_if;
       input tag,
       input bank,
       input model_bank,
+      input scrub,
+      input step,
       input lead
   );
 endinterface : etn_feat_if

@@ -13,6 +13,16 @@ interface etn_leaf_if #(
   logic [ENGINES*LEAF_W-1:0] leaves;
   logic                      model_bank;
 
-  modport src(output valid, output slot, output tag, output leaves, output model_bank);
-  modport dst(input valid, input slot, input tag, input leaves, input model_bank);
+  // parity failure of each engine's path, with its leaf
+  logic [       ENGINES-1:0] fails;
+
+  modport src(
+      output valid,
+      output slot,
+      output tag,
+      output leaves,
+      output model_bank,
+      output fails
+  );
+  modport dst(input valid, input slot, input tag, input leaves, input model_bank, input fails);
 endinterface : etn_leaf_if

@@ -35,7 +35,9 @@ interface etn_model_bank_if;
       input swap_done,
       input swap_err,
       input valid,
-      input load_wait
+      input load_wait,
+      input commit,
+      input commit_bank
   );
 
   modport timebase(

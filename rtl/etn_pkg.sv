@@ -16,6 +16,8 @@ package etn_pkg;
   localparam int CUT_STEPS = 7;
   localparam int FIDX_W = 6;
   localparam int NODE_W = FIDX_W + BIN_W;
+  localparam int NODE_RAM_W = NODE_W + 1;  // node word with its even-parity bit
+  localparam int NODE_PARITY = NODE_W;  // parity bit of the node word
   localparam int LEAF_W = 16;
   localparam int SCORE_W = 18;
   localparam int MAX_CLASSES = 4;
@@ -86,18 +88,21 @@ package etn_pkg;
     EV_LONG      = 3'd2,
     EV_LATE      = 3'd3,
     EV_MISSING   = 3'd4,
-    EV_PLAY_MISS = 3'd5
+    EV_PLAY_MISS = 3'd5,
+    EV_SCRUB     = 3'd6
   } ev_status_e;
 
   typedef struct packed {
-    logic [15:0]     orbit;
-    logic [BX_W-1:0] bx;
-    ev_status_e      status;
-    logic            run;
-    logic            orbit_err;
-    logic            playback;
-    logic            model_bank;
-    logic            model_valid;
+    logic [15:0]          orbit;
+    logic [BX_W-1:0]      bx;
+    ev_status_e           status;
+    logic                 run;
+    logic                 orbit_err;
+    logic                 playback;
+    logic                 model_bank;
+    logic                 model_valid;
+    logic                 scrub;
+    logic [MAX_DEPTH-1:0] step;
   } xing_meta_t;
 
   // ---------------------------------------------------------------------------
@@ -114,6 +119,7 @@ package etn_pkg;
   localparam int WF_MODEL = 113;
   localparam int WF_ORBITERR = 114;
   localparam int WF_BANK = 115;
+  localparam int WF_PERR = 116;  // class c at WF_PERR + c
   localparam int WF_SEQ = 120;
 
   // ---------------------------------------------------------------------------
@@ -309,9 +315,16 @@ package etn_pkg;
   localparam logic [11:0] R_PLAY_FRAMES = 12'h14C;
   localparam logic [11:0] R_PLAY_PARK = 12'h150;
   localparam logic [11:0] R_PLAY_FRAME = 12'h154;
+  localparam logic [11:0] R_SCRUB = 12'h180;
+  localparam logic [11:0] R_SCRUB_STEP = 12'h184;
+  localparam logic [11:0] R_SCRUB_PASS = 12'h188;
+  localparam logic [11:0] R_ERR_PARITY = 12'h18C;
+  localparam logic [11:0] R_PERR_INFO = 12'h190;
+  localparam logic [11:0] R_PERR_ORBIT = 12'h194;
+  localparam logic [11:0] R_PARITY_INJECT = 12'h198;
 
   localparam logic [31:0] ID_VALUE = 32'h4554_4E41;  // "ETNA"
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
 
   // CTRL bits
   localparam int CTRL_RUN = 0;
@@ -338,6 +351,7 @@ package etn_pkg;
   localparam int ST_VALID = 13;  // bank b at ST_VALID + b
   localparam int ST_SWAP_PEND = 15;
   localparam int ST_SWAP_CAUSE = 16;  // 4 bits
+  localparam int ST_PERR = 20;  // bank b at ST_PERR + b
 
   // IRQ bits
   localparam int IRQ_LOAD_DONE = 0;
@@ -352,7 +366,28 @@ package etn_pkg;
   localparam int IRQ_PLAY_ERR = 9;
   localparam int IRQ_SWAP_DONE = 10;
   localparam int IRQ_SWAP_ERR = 11;
-  localparam int IRQ_W = 12;
+  localparam int IRQ_PERR = 12;
+  localparam int IRQ_W = 13;
+
+  // SCRUB fields
+  localparam int SCRUB_FIRST = 0;  // BX_W bits
+  localparam int SCRUB_LAST = 16;  // BX_W bits
+  localparam int SCRUB_EN = 31;
+  localparam int STEP_W = MAX_DEPTH;  // step count field of a bank in SCRUB_STEP
+  localparam int PASS_W = 16;  // pass count of a bank in SCRUB_PASS
+
+  // PERR_INFO fields
+  localparam int PI_BX = 0;  // BX_W bits
+  localparam int PI_PERR = 12;  // MAX_CLASSES bits
+  localparam int PI_BANK = 16;
+  localparam int PI_SCRUB = 17;
+  localparam int PI_STEP = 24;  // STEP_W bits
+
+  // PARITY_INJECT fields
+  localparam int INJ_WORD = 0;
+  localparam int INJ_WORD_W = 16;
+  localparam int INJ_LANES = 16;  // ENGINE_GROUP bits
+  localparam int INJ_ARM = 31;
 
   // Reset values
   localparam logic [31:0] RST_MODEL_LINE = 32'd4096;

@@ -160,6 +160,7 @@ module etn_top
   // Tree engines
   // ---------------------------------------------------------------------------
   logic [ENGINES*LEAF_W-1:0] engine_leaves;
+  logic [       ENGINES-1:0] engine_fails;
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     etn_engine #(
@@ -170,15 +171,17 @@ module etn_top
         .clk (clk),
         .bank(bank.dst),
         .load(load.dst),
-        .leaf(engine_leaves[e*LEAF_W+:LEAF_W])
+        .leaf(engine_leaves[e*LEAF_W+:LEAF_W]),
+        .fail(engine_fails[e])
     );
   end
 
-  assign leaf.valid  = bank.leaf_valid;
-  assign leaf.slot   = bank.leaf_slot;
-  assign leaf.tag    = bank.leaf_tag;
-  assign leaf.leaves = engine_leaves;
+  assign leaf.valid      = bank.leaf_valid;
+  assign leaf.slot       = bank.leaf_slot;
+  assign leaf.tag        = bank.leaf_tag;
+  assign leaf.leaves     = engine_leaves;
   assign leaf.model_bank = bank.leaf_model_bank;
+  assign leaf.fails      = engine_fails;
 
   // ---------------------------------------------------------------------------
   // Scores, decision and release
