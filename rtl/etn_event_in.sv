@@ -191,6 +191,8 @@ module etn_event_in
   logic                      due_q;
   logic                      xing_model_bank_q;
   logic                      xing_model_valid_q;
+  logic                      xing_scrub_q;
+  logic        [  DEPTH-1:0] xing_step_q;
 
   logic                      shadow_valid;
   logic                      activation_due;
@@ -296,27 +298,62 @@ module etn_event_in
     else due_q <= due_next;
   end
 
-  // Crossings in flight on each bank, from cycle 0 to cycle T_SCORE. Once
-  // locked the active bank changes only in cycle 0 and a crossing starts every
-  // ten cycles, so the active bank is always read. When it changes, the last
-  // crossing on the former bank started ten cycles before, and its age is
-  // counted from there.
-  logic [ReadAgeW-1:0] former_age_q;
+  // ===========================================================================
+  // Bank of the crossing, scrub crossings and steps
+  // ===========================================================================
+  logic [       BX_W-1:0]            crossing_bx;
+  logic                              in_window;
+  logic                              scrub_now;
+  logic                              shadow_open;
+  logic                              take_shadow;
+  logic                              crossing_bank;
+  logic                              alternate_q;
+  logic [MODEL_BANKS-1:0][DEPTH-1:0] step_q;
 
-  if (ScoreCycle <= CrossingCycles) begin : g_age_check
-    $error("etn_event_in: T_SCORE %0d is within one crossing", ScoreCycle);
-  end
+  // BX of the crossing's word, the window wrapping past the last BX
+  assign crossing_bx = first_phase ? bx_next : bx_q;
+  assign in_window = (csr.scrub_first <= csr.scrub_last) ?
+      ((crossing_bx >= csr.scrub_first) && (crossing_bx <= csr.scrub_last)) :
+      ((crossing_bx >= csr.scrub_first) || (crossing_bx <= csr.scrub_last));
+
+  // Decided at cycle 0 from the stream only. A is the bank after any swap or
+  // activation of this cycle, and S the other one.
+  assign scrub_now = crossing_start && csr.scrub_en && in_window && !play.source;
+  assign shadow_open = model_bank.valid[!active_next] && !csr.load_busy;
+  assign take_shadow = scrub_now && shadow_open && alternate_q;
+  assign crossing_bank = active_next ^ take_shadow;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) former_age_q <= '0;
-    else if (locked_q && (active_next != active_q)) former_age_q <= ReadAgeW'(CrossingCycles + 1);
-    else if (former_age_q == ReadAgeW'(ScoreCycle)) former_age_q <= '0;
-    else if (former_age_q != '0) former_age_q <= former_age_q + 1'b1;
+    if (!rst_n) alternate_q <= 1'b0;
+    else if (scrub_now && shadow_open) alternate_q <= !alternate_q;
   end
 
+  // Step count of each bank, restarted by a commit into it. No scrub crossing
+  // of a bank meets its commit, because the bank is the target of a busy load.
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_step
+    always_ff @(posedge clk) begin
+      if (!rst_n) step_q[b] <= '0;
+      else if (model_bank.commit && (model_bank.commit_bank == 1'(b))) step_q[b] <= '0;
+      else if (scrub_now && (crossing_bank == 1'(b))) step_q[b] <= step_q[b] + 1'b1;
+    end
+
+    assign csr.scrub_step[b*STEP_W+:STEP_W] = STEP_W'(step_q[b]);
+  end
+
+  // Crossings in flight on each bank, from cycle 0 to cycle T_SCORE of the
+  // last crossing that took the bank, scrub crossings of the shadow included.
+  logic [MODEL_BANKS-1:0][ReadAgeW-1:0] read_age_q;
+
   for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_reading
-    assign model_bank.reading[b] = (crossing_start && (active_next == 1'(b))) ||
-        ((active_q == 1'(b)) ? locked_q : (former_age_q != '0));
+    always_ff @(posedge clk) begin
+      if (!rst_n) read_age_q[b] <= '0;
+      else if (crossing_start && (crossing_bank == 1'(b))) read_age_q[b] <= ReadAgeW'(1);
+      else if (read_age_q[b] == ReadAgeW'(ScoreCycle)) read_age_q[b] <= '0;
+      else if (read_age_q[b] != '0) read_age_q[b] <= read_age_q[b] + 1'b1;
+    end
+
+    assign model_bank.reading[b] = (crossing_start && (crossing_bank == 1'(b))) ||
+        (read_age_q[b] != '0);
   end
 
   assign model_bank.active       = active_q;
@@ -326,14 +363,18 @@ module etn_event_in
   assign model_bank.swap_done    = swap_done_q;
   assign model_bank.swap_err     = swap_err_q;
 
-  // Each crossing takes the bank after any swap or activation of its cycle 0
+  // Each crossing takes its bank after any swap or activation of its cycle 0
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       xing_model_bank_q  <= 1'b0;
       xing_model_valid_q <= 1'b0;
+      xing_scrub_q       <= 1'b0;
+      xing_step_q        <= '0;
     end else if (crossing_start) begin
-      xing_model_bank_q  <= active_next;
-      xing_model_valid_q <= model_bank.valid[active_next];
+      xing_model_bank_q  <= crossing_bank;
+      xing_model_valid_q <= model_bank.valid[crossing_bank];
+      xing_scrub_q       <= scrub_now;
+      xing_step_q        <= scrub_now ? step_q[crossing_bank] : '0;
     end
   end
 
@@ -541,12 +582,14 @@ module etn_event_in
     label_bank_q        <= bank_q;
     label_q.orbit       <= orbit_q[15:0];
     label_q.bx          <= bx_q;
-    label_q.status      <= window_status;
+    label_q.status      <= xing_scrub_q ? EV_SCRUB : window_status;
     label_q.run         <= run_q;
     label_q.orbit_err   <= orbit_flag_q || orbit_event;
     label_q.playback    <= play_q;
     label_q.model_bank  <= xing_model_bank_q;
     label_q.model_valid <= xing_model_valid_q;
+    label_q.scrub       <= xing_scrub_q;
+    label_q.step        <= MAX_DEPTH'(xing_step_q);
   end
 
   always_ff @(posedge clk) begin
@@ -611,11 +654,15 @@ module etn_event_in
   assign feat.tag        = label_tag_q;
   assign feat.bank       = label_bank_q;
 
-  // An event that did not close valid is evaluated as all zero features
+  // An event that did not close valid, and a scrub crossing, is evaluated as
+  // all zero features
   assign feat.data       = (label_q.status == EV_VALID) ? read_data : '0;
 
-  // Bank of the crossing whose beats are fed, and the lead cycle before beat 0
+  // Bank and scrub step of the crossing whose beats are fed, and the lead
+  // cycle before beat 0
   assign feat.model_bank = label_q.model_bank;
+  assign feat.scrub      = label_q.scrub;
+  assign feat.step       = label_q.step;
   assign feat.lead       = read_en && (phase_q == ReadFirst);
 
 endmodule : etn_event_in

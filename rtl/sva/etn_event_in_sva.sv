@@ -31,6 +31,7 @@ module etn_event_in_sva
     input logic       [TAG_W-1:0] meta_tag,
     input ev_status_e             meta_status,
     input logic                   meta_playback,
+    input logic                   meta_scrub,
 
     // playback link
     input logic play_start,
@@ -224,14 +225,29 @@ module etn_event_in_sva
     meta_valid |-> prior_play_q ? (meta_status == (prior_ok_q ? EV_VALID : EV_PLAY_MISS))
         : (meta_status != EV_PLAY_MISS));
 
+  // A replayed frame may place filled crossings anywhere, so a playback
+  // crossing never scrubs
+  a_play_no_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_valid && meta_playback |-> !meta_scrub);
+
+  // ---------------------------------------------------------------------------
+  // Scrub crossings
+  // ---------------------------------------------------------------------------
+  // The word of a scrub crossing carries STATUS SCRUB in place of the event
+  // status, which still reaches the error counts
+  a_scrub_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    meta_valid |-> (meta_status == EV_SCRUB) == meta_scrub);
+
   // ---------------------------------------------------------------------------
   // Window status counts
   // ---------------------------------------------------------------------------
   // The late and missing pulses of a window fall in the cycle before its label
-  // is presented, and each window counts exactly once.
+  // is presented, and each window counts exactly once. The label of a scrub
+  // crossing carries SCRUB in place of the window status.
   a_late_label :
   assert property (@(posedge clk) disable iff (!rst_n)
-    err_late |=> meta_valid && meta_status == EV_LATE);
+    err_late |=> meta_valid && (meta_status == EV_LATE || meta_scrub));
 
   a_late_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -241,7 +257,7 @@ module etn_event_in_sva
 
   a_missing_label :
   assert property (@(posedge clk) disable iff (!rst_n)
-    err_missing |=> meta_valid && meta_status == EV_MISSING);
+    err_missing |=> meta_valid && (meta_status == EV_MISSING || meta_scrub));
 
   a_missing_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -279,6 +295,7 @@ bind etn_event_in etn_event_in_sva #(
     .meta_tag       (meta.tag),
     .meta_status    (meta.meta.status),
     .meta_playback  (meta.meta.playback),
+    .meta_scrub     (meta.meta.scrub),
     .play_start     (play.start),
     .play_take      (play.take),
     .play_source    (play.source),

@@ -28,6 +28,13 @@ module etn_model_bank_sva
     input logic [ORBIT_W-1:0] swap_orbit,
     input logic [ORBIT_W-1:0] swap_orbit_copy,
 
+    // scrub control, step counts and the crossing source
+    input logic                          scrub_en,
+    input logic [              BX_W-1:0] scrub_first,
+    input logic [              BX_W-1:0] scrub_last,
+    input logic [MODEL_BANKS*STEP_W-1:0] scrub_step,
+    input logic                          play_source,
+
     // bank state
     input logic                          active,
     input logic                          activating,
@@ -48,10 +55,14 @@ module etn_model_bank_sva
     input logic [ TAG_W-1:0] feat_tag,
     input logic              feat_lead,
     input logic              feat_model_bank,
+    input logic              feat_scrub,
+    input logic [STEP_W-1:0] feat_step,
     input logic              meta_valid,
     input logic [ TAG_W-1:0] meta_tag,
     input logic              meta_model_bank,
-    input logic              meta_model_valid
+    input logic              meta_model_valid,
+    input logic              meta_scrub,
+    input logic [STEP_W-1:0] meta_step
 );
 
   localparam int ScoreCycle = t_score(DEPTH, ENGINES);
@@ -86,6 +97,19 @@ module etn_model_bank_sva
   assign active_valid = valid[active];
   assign shadow_valid = valid[!active];
 
+  // Own view of scrub crossings and steps
+  logic                               in_window;
+  logic                               scrub_now;
+  logic                               scrub_q;
+  logic                               load_busy_q;
+  logic                               alternate_q;
+  logic                               shadow_open;
+  logic                               taken_bank;
+  logic                               crossing_scrub[1 << TAG_W];
+  logic [     STEP_W-1:0]             crossing_step [1 << TAG_W];
+  logic [MODEL_BANKS-1:0][STEP_W-1:0] step_q;
+  logic [MODEL_BANKS-1:0][STEP_W-1:0] step_expected;
+
   // The marker acts in the cycle after the pin
   always_ff @(posedge clk) begin
     if (!rst_n) marker_q <= 1'b0;
@@ -95,6 +119,17 @@ module etn_model_bank_sva
   // The lock cycle is cycle 0 of the lock crossing while locked still reads 0
   assign cycle0 = locked ? (phase == '0) : marker_q;
   assign first_phase = locked && (phase == '0);
+
+  // Scrub crossing decided in cycle 0 from the BX port and the source
+  assign in_window = (scrub_first <= scrub_last) ? (bx >= scrub_first && bx <= scrub_last) :
+      (bx >= scrub_first || bx <= scrub_last);
+  assign scrub_now = cycle0 && scrub_en && in_window && !play_source;
+
+  // In cycle 1 the active port shows the bank A of the crossing. It takes the
+  // other bank when it scrubs, the other bank was valid and no load was busy
+  // in cycle 0, and the alternation bit is set.
+  assign shadow_open = valid_q[!active] && !load_busy_q;
+  assign taken_bank = active ^ (scrub_q && shadow_open && alternate_q);
 
   // In phase 0 the orbit count port already shows the new crossing's count
   assign orbit_boundary = first_phase && (orbit_count == orbit_count_q + 1'b1);
@@ -122,6 +157,10 @@ module etn_model_bank_sva
       reading_q         <= '0;
       cycle_q           <= 0;
       taken_once_q      <= '0;
+      scrub_q           <= 1'b0;
+      load_busy_q       <= 1'b0;
+      alternate_q       <= 1'b0;
+      step_q            <= '0;
     end else begin
       live_q        <= 1'b1;
       cycle0_q      <= cycle0;
@@ -129,23 +168,45 @@ module etn_model_bank_sva
       valid_q       <= valid;
       reading_q     <= reading;
       cycle_q       <= cycle_q + 1;
+      scrub_q       <= scrub_now;
+      load_busy_q   <= load_busy;
+      step_q        <= scrub_step;
       if (swap_req && !swap_pending) taken_q <= swap_orbit;
       if (commit) activation_bank_q <= commit_bank;
 
-      // The bank a crossing took is the active bank of its cycle 1
+      // The bank a crossing took, decided from the state of its cycle 0
       if (cycle0_q) begin
-        crossing_bank[xseq]  <= active;
-        crossing_valid[xseq] <= valid_q[active];
-        last_take_q[active]  <= cycle_q - 1;
-        taken_once_q[active] <= 1'b1;
+        crossing_bank[xseq]      <= taken_bank;
+        crossing_valid[xseq]     <= valid_q[taken_bank];
+        crossing_scrub[xseq]     <= scrub_q;
+        crossing_step[xseq]      <= scrub_q ? step_q[taken_bank] : '0;
+        last_take_q[taken_bank]  <= cycle_q - 1;
+        taken_once_q[taken_bank] <= 1'b1;
+        if (scrub_q && shadow_open) alternate_q <= !alternate_q;
       end
     end
   end
 
   // Reading of the cycle before, from the crossings that took each bank
   for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_expected
-    assign reading_expected[b] = (cycle0_q && active == 1'(b)) ||
+    assign reading_expected[b] = (cycle0_q && taken_bank == 1'(b)) ||
         (taken_once_q[b] && (cycle_q - 1 - last_take_q[b] <= longint'(ScoreCycle)));
+  end
+
+  // Step of each bank from the one of the cycle before: a commit into the bank
+  // clears it, and a scrub crossing of the bank in that cycle advances it,
+  // wrapping at DEPTH bits
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_step
+    logic commit_here_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) commit_here_q <= 1'b0;
+      else commit_here_q <= commit && commit_bank == 1'(b);
+    end
+
+    assign step_expected[b] = commit_here_q ? '0 :
+        (cycle0_q && scrub_q && taken_bank == 1'(b)) ?
+        STEP_W'((int'(step_q[b]) + 1) % (1 << DEPTH)) : step_q[b];
   end
 
   // ---------------------------------------------------------------------------
@@ -257,6 +318,27 @@ module etn_model_bank_sva
   ) && !swap_done && !swap_err);
 
   // ---------------------------------------------------------------------------
+  // Scrub steps
+  // ---------------------------------------------------------------------------
+  a_step_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !live_q |-> scrub_step == '0);
+
+  a_step_advance :
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q) scrub_step == step_expected);
+
+  a_step_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(scrub_step[STEP_W-1:0]) < (1 << DEPTH) && int'(scrub_step[STEP_W+:STEP_W]) < (1 << DEPTH));
+
+  // A scrub crossing of a bank never meets a commit into it
+  a_scrub_commit_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) cycle0_q && scrub_q |-> !($past(
+      commit
+  ) && $past(
+      commit_bank
+  ) == taken_bank));
+
+  // ---------------------------------------------------------------------------
   // Crossing banks
   // ---------------------------------------------------------------------------
   a_reading :
@@ -267,9 +349,18 @@ module etn_model_bank_sva
     meta_valid |-> meta_model_bank == crossing_bank[meta_tag] &&
         meta_model_valid == crossing_valid[meta_tag]);
 
+  a_meta_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    meta_valid |-> meta_scrub == crossing_scrub[meta_tag] && meta_step == crossing_step[meta_tag]);
+
   a_feat_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
     feat_valid || feat_lead |-> feat_model_bank == crossing_bank[feat_tag]);
+
+  a_feat_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    feat_valid || feat_lead |-> feat_scrub == crossing_scrub[feat_tag] &&
+        feat_step == crossing_step[feat_tag]);
 
   a_lead_before_beat0 :
   assert property (@(posedge clk) disable iff (!rst_n) feat_lead |=> feat_valid && feat_beat == '0);
@@ -296,6 +387,11 @@ bind etn_event_in etn_model_bank_sva #(
     .run             (csr.run),
     .abort_req       (csr.abort_req),
     .load_busy       (csr.load_busy),
+    .scrub_en        (csr.scrub_en),
+    .scrub_first     (csr.scrub_first),
+    .scrub_last      (csr.scrub_last),
+    .scrub_step      (csr.scrub_step),
+    .play_source     (play.source),
     .swap_req        (model_bank.swap_req),
     .swap_with_load  (model_bank.swap_with_load),
     .swap_orbit      (model_bank.swap_orbit),
@@ -315,8 +411,12 @@ bind etn_event_in etn_model_bank_sva #(
     .feat_tag        (feat.tag),
     .feat_lead       (feat.lead),
     .feat_model_bank (feat.model_bank),
+    .feat_scrub      (feat.scrub),
+    .feat_step       (feat.step),
     .meta_valid      (meta.valid),
     .meta_tag        (meta.tag),
     .meta_model_bank (meta.meta.model_bank),
-    .meta_model_valid(meta.meta.model_valid)
+    .meta_model_valid(meta.meta.model_valid),
+    .meta_scrub      (meta.meta.scrub),
+    .meta_step       (meta.meta.step)
 );

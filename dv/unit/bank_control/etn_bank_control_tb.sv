@@ -1,5 +1,5 @@
 // =============================================================================
-// etn_bank_control_tb.sv : bank activation, swap and refusal timing
+// etn_bank_control_tb.sv : bank activation, swap, refusal and scrub timing
 // =============================================================================
 
 module etn_bank_control_tb;
@@ -108,7 +108,9 @@ module etn_bank_control_tb;
 
   // Playback, spy, sequencer and loader status stay idle. The loader's bank
   // outputs follow the schedule of each scenario.
-  assign play.source = 1'b0;
+  logic play_source = 1'b0;
+
+  assign play.source = play_source;
   assign play.line_ok = 1'b0;
   assign play.bank = '0;
   assign play.beat = '0;
@@ -164,6 +166,7 @@ module etn_bank_control_tb;
   logic                         busy_at     [int];
   logic        [           1:0] valid_at    [int];
   logic                         commit_at   [int];
+  logic                         source_at   [int];
 
   // sampled outputs, by cycle
   logic                         s_active    [Cycles];
@@ -184,6 +187,12 @@ module etn_bank_control_tb;
   logic                         s_feat_lead [Cycles];
   logic                         s_feat_bank [Cycles];
   logic                         s_swap_req  [Cycles];
+  logic                         s_meta_scrub[Cycles];
+  logic        [    STEP_W-1:0] s_meta_step [Cycles];
+  ev_status_e                   s_status    [Cycles];
+  logic                         s_feat_scrub[Cycles];
+  logic        [    STEP_W-1:0] s_feat_step [Cycles];
+  logic        [  2*STEP_W-1:0] s_step      [Cycles];
 
   int                           errors = 0;
   int                           checks = 0;
@@ -209,6 +218,7 @@ module etn_bank_control_tb;
     end
     arvalid = read_at.exists(cycle);
     if (read_at.exists(cycle)) araddr = read_at[cycle];
+    play_source = source_at.exists(cycle);
   end
 
   // Outputs of cycle c are sampled late in the cycle
@@ -233,6 +243,12 @@ module etn_bank_control_tb;
       s_feat_lead[cycle]  = feat.lead;
       s_feat_bank[cycle]  = feat.model_bank;
       s_swap_req[cycle]   = model_bank.swap_req;
+      s_meta_scrub[cycle] = meta.meta.scrub;
+      s_meta_step[cycle]  = meta.meta.step;
+      s_status[cycle]     = meta.meta.status;
+      s_feat_scrub[cycle] = feat.scrub;
+      s_feat_step[cycle]  = feat.step;
+      s_step[cycle]       = csr.scrub_step;
     end
     if (write_at.exists(cycle + 1) && !(awready && wready)) begin
       errors++;
@@ -327,6 +343,29 @@ module etn_bank_control_tb;
                 !s_feat_lead[c+T_FEAT+k] && s_feat_bank[c+T_FEAT+k] == bank,
           $sformatf("%s: beat %0d of crossing %0d", what, k, c));
     end
+  endfunction
+
+  // Scrub crossing with cycle 0 at c, or a crossing that does not scrub
+  function automatic void check_scrub(input int c, input logic scrub, input logic bank,
+                                      input int step, input string what);
+    check(
+        s_meta_valid[c+T_META] && s_meta_scrub[c+T_META] == scrub && (!scrub ||
+          (s_meta_bank[c+T_META] == bank && s_meta_model[c+T_META] &&
+           int'(s_meta_step[c+T_META]) == step && s_status[c+T_META] == EV_SCRUB)),
+        $sformatf(
+        "%s: crossing of %0d scrub %0d bank %0d step %0d status %0d, expected %0d %0d %0d",
+        what,
+        c,
+        s_meta_scrub[c+T_META],
+        s_meta_bank[c+T_META],
+        s_meta_step[c+T_META],
+        s_status[c+T_META],
+        scrub,
+        bank,
+        step
+        ));
+    check(s_feat_scrub[c+T_FEAT-1] == scrub && (!scrub || int'(s_feat_step[c+T_FEAT-1]) == step),
+          $sformatf("%s: lead of crossing %0d", what, c));
   endfunction
 
   // Reset in cycles base and base + 1, first cycle out of reset returned
@@ -639,6 +678,120 @@ module etn_bank_control_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Scenario D: scrub crossings, their banks and steps
+  // ---------------------------------------------------------------------------
+  // The window runs from BX 2 to BX 0 across the wrap, so crossing k of
+  // orbit length 3 scrubs when k % 3 is 0 or 2. It starts at crossing 3,
+  // because the SCRUB write in cycle 0 of crossing 2 applies from the next one.
+  task automatic scenario_d(input int base, output int next);
+    int t0;
+    int lock;
+    logic [31:0] run = CtrlRun;
+    logic [31:0] window = 32'h8000_0002;
+
+    t0   = reset_from(base);
+    lock = t0 + 10;
+
+    write(t0 + 2, R_ORBIT_LEN, OrbitLen);
+    for (int k = 0; k <= 33; k += OrbitLen) orbit_at[lock+10*k] = 1'b1;
+
+    // Bank 1 loaded and active before lock, RUN set after lock
+    busy_at[t0+3]   = 1'b1;
+    commit_at[t0+6] = 1'b1;
+    busy_at[t0+7]   = 1'b0;
+    valid_at[t0+7]  = 2'b10;
+    write(lock + 5, R_CTRL, run);
+
+    // SCRUB written in cycle 0 of crossing 2
+    write(lock + 20, R_SCRUB, window);
+
+    // Bank 0 loaded into the shadow, so scrub crossings alternate
+    busy_at[lock+62] = 1'b1;
+    commit_at[lock+75] = 1'b0;
+    busy_at[lock+76] = 1'b0;
+    valid_at[lock+76] = 2'b11;
+
+    // LOAD in cycle 0 of crossing 12, which takes the shadow, committed after
+    // the crossing's cycle T_SCORE
+    busy_at[lock+121] = 1'b1;
+    valid_at[lock+121] = 2'b10;
+    commit_at[lock+195] = 1'b0;
+    busy_at[lock+196] = 1'b0;
+    valid_at[lock+196] = 2'b11;
+
+    // Playback is the source of crossing 18
+    source_at[lock+180] = 1'b1;
+
+    // Swap at the BX 0 crossing 21, orbit 7
+    write(lock + 197, R_SWAP_ORBIT, 32'd7);
+    write(lock + 203, R_CTRL, run | CtrlSwap);
+
+    // Bank 1 reloaded with RUN clear, activated in cycle 0 of crossing 27
+    write(lock + 245, R_CTRL, 32'h0);
+    busy_at[lock+246] = 1'b1;
+    valid_at[lock+246] = 2'b01;
+    commit_at[lock+265] = 1'b1;
+    busy_at[lock+266] = 1'b0;
+    valid_at[lock+266] = 2'b11;
+
+    // A load busy over cycle 0 of crossing 32 that leaves both banks valid, as
+    // a refused LOAD does
+    busy_at[lock+318] = 1'b1;
+    busy_at[lock+321] = 1'b0;
+
+    next = lock + 340 + ScoreCycle;
+    run_to(next - 1);
+
+    // SCRUB in cycle 0, and the active bank alone while the shadow is invalid
+    check_scrub(lock + 20, 1'b0, 1'b0, 0, "SCRUB written in cycle 0");
+    check_scrub(lock + 30, 1'b1, 1'b1, 0, "first scrub crossing");
+    check_scrub(lock + 40, 1'b0, 1'b0, 0, "BX 1 outside the window");
+    check_scrub(lock + 50, 1'b1, 1'b1, 1, "BX 2");
+    check_scrub(lock + 60, 1'b1, 1'b1, 2, "BX 0");
+
+    // alternation once the shadow is valid
+    check_scrub(lock + 80, 1'b1, 1'b1, 3, "alternation, active bank");
+    check_scrub(lock + 90, 1'b1, 1'b0, 0, "alternation, shadow bank");
+    check_scrub(lock + 110, 1'b1, 1'b1, 4, "alternation, active bank again");
+
+    // LOAD in cycle 0 of a scrub crossing of the shadow
+    check_scrub(lock + 120, 1'b1, 1'b0, 1, "LOAD in cycle 0 of a shadow scrub crossing");
+    check(
+        s_reading[lock+120][0] && s_reading[lock+120+ScoreCycle][0] &&
+          !s_reading[lock+121+ScoreCycle][0],
+        "shadow read to T_SCORE of its scrub crossing");
+    check_scrub(lock + 140, 1'b1, 1'b1, 5, "busy load, active bank");
+    check_scrub(lock + 150, 1'b1, 1'b1, 6, "busy load, active bank again");
+
+    // playback crossing in the window
+    check_scrub(lock + 170, 1'b1, 1'b1, 7, "before playback");
+    check_scrub(lock + 180, 1'b0, 1'b0, 0, "playback in the window");
+    check(
+        s_step[lock+195] == {STEP_W'(8), STEP_W'(2)} && s_step[lock+196] == {
+          STEP_W'(8), STEP_W'(0)},
+        "step restarted at the commit");
+    check_scrub(lock + 200, 1'b1, 1'b1, 8, "stream again, no step taken by playback");
+
+    // swap at BX 0 within the window
+    check_swap(lock + 210, 1'b0, "swap in a scrub crossing");
+    check_scrub(lock + 210, 1'b1, 1'b1, 9, "swap at BX 0, shadow after the swap");
+    check_scrub(lock + 230, 1'b1, 1'b0, 0, "after the swap, active bank");
+    check_scrub(lock + 240, 1'b1, 1'b1, 10, "after the swap, shadow bank");
+
+    // activation in cycle 0 of a scrub crossing
+    check_scrub(lock + 260, 1'b1, 1'b0, 1, "busy load before the activation");
+    check(!s_active[lock+270] && s_active[lock+271], "activation at crossing 27");
+    check_scrub(lock + 270, 1'b1, 1'b1, 0, "activation, active bank after it");
+    check_scrub(lock + 290, 1'b1, 1'b0, 2, "after the activation, shadow bank");
+
+    // BUSY at the start of cycle 0 keeps the crossing on the active bank and
+    // the alternation bit as it was
+    check_scrub(lock + 300, 1'b1, 1'b1, 1, "before the busy crossing");
+    check_scrub(lock + 320, 1'b1, 1'b1, 2, "busy with a valid shadow");
+    check_scrub(lock + 330, 1'b1, 1'b0, 3, "shadow after the busy crossing");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
   initial begin
@@ -646,6 +799,7 @@ module etn_bank_control_tb;
     scenario_a(1, next);
     scenario_b(next, next);
     scenario_c(next, next);
+    scenario_d(next, next);
     if (checks == 0) errors++;
     if (errors == 0) $display("PASS bank control, %0d checks", checks);
     else $display("FAIL bank control: %0d errors in %0d checks", errors, checks);
