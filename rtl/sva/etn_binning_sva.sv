@@ -19,6 +19,8 @@ module etn_binning_sva
     input logic [ TAG_W-1:0] feat_tag,
     input logic [BANK_W-1:0] feat_bank,
     input logic              feat_model_bank,
+    input logic              feat_scrub,
+    input logic [STEP_W-1:0] feat_step,
     input logic              feat_lead,
 
     // loader rows
@@ -45,7 +47,9 @@ module etn_binning_sva
     input logic [LANES*BIN_W-1:0] bin_values,
     input logic [      TAG_W-1:0] bin_tag,
     input logic [     BANK_W-1:0] bin_bank,
-    input logic                   bin_model_bank
+    input logic                   bin_model_bank,
+    input logic                   bin_scrub,
+    input logic [     STEP_W-1:0] bin_step
 );
 
   localparam int Latency = T_BIN - 1 - T_FEAT;
@@ -61,6 +65,8 @@ module etn_binning_sva
   logic [ Latency:0][ TAG_W-1:0] tag_line;
   logic [ Latency:0][BANK_W-1:0] bank_line;
   logic [ Latency:0]             model_bank_line;
+  logic [ Latency:0]             scrub_line;
+  logic [ Latency:0][STEP_W-1:0] step_line;
   logic                          open_q;
   logic                          lead_q;
   logic [BEAT_W-1:0]             beat_q;
@@ -70,6 +76,8 @@ module etn_binning_sva
   assign tag_line[0]        = feat_tag;
   assign bank_line[0]       = feat_bank;
   assign model_bank_line[0] = feat_model_bank;
+  assign scrub_line[0]      = feat_scrub;
+  assign step_line[0]       = feat_step;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -88,6 +96,8 @@ module etn_binning_sva
     tag_line[Latency:1]        <= tag_line[Latency-1:0];
     bank_line[Latency:1]       <= bank_line[Latency-1:0];
     model_bank_line[Latency:1] <= model_bank_line[Latency-1:0];
+    scrub_line[Latency:1]      <= scrub_line[Latency-1:0];
+    step_line[Latency:1]       <= step_line[Latency-1:0];
     beat_q                     <= feat_beat;
   end
 
@@ -114,6 +124,10 @@ module etn_binning_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     open_q || lead_q |-> feat_model_bank == model_bank_line[1]);
 
+  a_scrub_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_q || lead_q |-> feat_scrub == scrub_line[1] && feat_step == step_line[1]);
+
   // ---------------------------------------------------------------------------
   // Bins follow their beat by a fixed latency
   // ---------------------------------------------------------------------------
@@ -124,6 +138,10 @@ module etn_binning_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     bin_valid |-> bin_beat == beat_line[Latency] && bin_tag == tag_line[Latency]
         && bin_bank == bank_line[Latency] && bin_model_bank == model_bank_line[Latency]);
+
+  a_bin_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bin_valid |-> bin_scrub == scrub_line[Latency] && bin_step == step_line[Latency]);
 
   a_bin_known :
   assert property (@(posedge clk) disable iff (!rst_n) bin_valid |-> !$isunknown(bin_values));
@@ -203,6 +221,8 @@ bind etn_binning etn_binning_sva #(
     .feat_tag       (feat.tag),
     .feat_bank      (feat.bank),
     .feat_model_bank(feat.model_bank),
+    .feat_scrub     (feat.scrub),
+    .feat_step      (feat.step),
     .feat_lead      (feat.lead),
     .load_we        (load.we),
     .load_section   (load.section),
@@ -223,5 +243,7 @@ bind etn_binning etn_binning_sva #(
     .bin_values     (bin_wr.values),
     .bin_tag        (bin_wr.tag),
     .bin_bank       (bin_wr.bank),
-    .bin_model_bank (bin_wr.model_bank)
+    .bin_model_bank (bin_wr.model_bank),
+    .bin_scrub      (bin_wr.scrub),
+    .bin_step       (bin_wr.step)
 );
