@@ -37,6 +37,7 @@ module etn_model_loader
   localparam int CutEnd = 3 + cut_words(FEATURES);
   localparam int CutWalkW = $clog2(CutEnd + 1);
   localparam int RoomW = $clog2(CUT_QUEUE_ROWS + 1);
+  localparam int FieldW = WORD_W / ENGINE_GROUP;
 
   // ---------------------------------------------------------------------------
   // Control state
@@ -507,8 +508,53 @@ module etn_model_loader
       .gclk(data_clk)
   );
 
+  // Node fields carry even parity over bits 12:0 in bit 13, inverted in the
+  // lanes of an armed injection at its image word. Only the write bus gets the
+  // bit, so the CRC still runs over the image as read.
+  logic [      WORD_W-1:0] row_data;
+  logic                    inject_armed;
+  logic [  INJ_WORD_W-1:0] inject_left;
+  logic [ENGINE_GROUP-1:0] inject_lanes;
+  logic                    inject_hit;
+
+  always_comb begin
+    row_data = axi.rdata;
+    if (section == SEC_NODE) begin
+      for (int lane = 0; lane < ENGINE_GROUP; lane++) begin
+        row_data[lane*FieldW+NODE_PARITY] = (^axi.rdata[lane*FieldW+:NODE_W]) ^
+            (inject_hit && inject_lanes[lane]);
+        row_data[lane*FieldW+NODE_RAM_W+:FieldW-NODE_RAM_W] = '0;
+      end
+    end
+  end
+
   always_ff @(posedge data_clk) begin
-    load.data <= axi.rdata;
+    load.data <= row_data;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Parity injection
+  // ---------------------------------------------------------------------------
+  // Taken in the write cycle of every LOAD that is not ignored or refused. The
+  // count of words to the injected one runs down with the written beats, and
+  // the injection disarms at that word, whatever its section.
+  assign csr.inject_take = start && !refused;
+  assign inject_hit = inject_armed && (inject_left == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) inject_armed <= 1'b0;
+    else if (csr.inject_take) inject_armed <= csr.inject_arm;
+    else if (beat_write && inject_hit) inject_armed <= 1'b0;
+  end
+
+  // Read only while armed, so no reset
+  always_ff @(posedge clk) begin
+    if (csr.inject_take) begin
+      inject_left  <= csr.inject_word;
+      inject_lanes <= csr.inject_lanes;
+    end else if (beat_write) begin
+      inject_left <= inject_left - 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------

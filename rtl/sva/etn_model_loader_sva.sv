@@ -47,7 +47,15 @@ module etn_model_loader_sva
     input logic         [MODEL_BANKS-1:0] valid,
     input logic                           commit,
     input logic                           commit_bank,
-    input logic                           load_wait
+    input logic                           load_wait,
+
+    // beat data, row data and parity injection
+    input logic [      WORD_W-1:0] rdata,
+    input logic [      WORD_W-1:0] load_data,
+    input logic                    inject_arm,
+    input logic [  INJ_WORD_W-1:0] inject_word,
+    input logic [ENGINE_GROUP-1:0] inject_lanes,
+    input logic                    inject_take
 );
 
   localparam int Beats = beats_of(FEATURES);
@@ -126,6 +134,52 @@ module etn_model_loader_sva
 
   a_no_write_after_error :
   assert property (@(posedge clk) disable iff (!rst_n) $past(load_drain) |-> !we);
+
+  // ---------------------------------------------------------------------------
+  // Node parity and injection
+  // ---------------------------------------------------------------------------
+  // Each written word is the image word of the beat before it. Node fields
+  // get even parity in bit 13 and zero above it, inverted in the injected
+  // lanes of the injected word, and every other word is written as read.
+  localparam int FieldW = WORD_W / ENGINE_GROUP;
+
+  logic [      WORD_W-1:0] beat_data_q;
+  logic                    armed_q;
+  logic [  INJ_WORD_W-1:0] word_q;
+  logic [ENGINE_GROUP-1:0] lanes_q;
+  logic [ENGINE_GROUP-1:0] flipped;
+
+  always_ff @(posedge clk) begin
+    if (rvalid) beat_data_q <= rdata;
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else if (start && !swap_pending) begin
+      armed_q <= inject_arm;
+      word_q  <= inject_word;
+      lanes_q <= inject_lanes;
+    end
+  end
+
+  assign flipped = (armed_q && writes == int'(word_q)) ? lanes_q : '0;
+
+  a_inject_take :
+  assert property (@(posedge clk) disable iff (!rst_n) inject_take == (start && !swap_pending));
+
+  a_row_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      we && section != SEC_NODE |-> load_data == beat_data_q);
+
+  for (genvar lane = 0; lane < ENGINE_GROUP; lane++) begin : g_parity
+    a_node_field :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        we && section == SEC_NODE |->
+        load_data[lane*FieldW+:NODE_W] == beat_data_q[lane*FieldW+:NODE_W] &&
+        load_data[lane*FieldW+NODE_RAM_W+:FieldW-NODE_RAM_W] == '0);
+
+    a_node_parity :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        we && section == SEC_NODE |-> (^load_data[lane*FieldW+:NODE_RAM_W]) == flipped[lane]);
+  end
 
   // ---------------------------------------------------------------------------
   // Status and result
@@ -492,7 +546,13 @@ bind etn_model_loader etn_model_loader_sva #(
     .arlen       (axi.arlen),
     .rvalid      (axi.rvalid),
     .rlast       (axi.rlast),
+    .rdata       (axi.rdata),
     .we          (load.we),
+    .load_data   (load.data),
+    .inject_arm  (csr.inject_arm),
+    .inject_word (csr.inject_word),
+    .inject_lanes(csr.inject_lanes),
+    .inject_take (csr.inject_take),
     .section     (load.section),
     .index       (load.index),
     .group       (load.group),
