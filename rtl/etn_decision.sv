@@ -104,8 +104,12 @@ module etn_decision
   logic                   unmasked;
   logic [MAX_CLASSES-1:0] class_bits;
   logic [MAX_CLASSES-1:0] trig_bits;
+  logic [MAX_CLASSES-1:0] perr;
 
   assign unmasked = labels.run && (labels.status == EV_VALID) && labels.model_valid;
+
+  // Failures of an invalid bank are not reported
+  assign perr     = score.perr & {MAX_CLASSES{labels.model_valid}};
 
   for (genvar c = 0; c < MAX_CLASSES; c++) begin : g_class
     if (c < CLASSES) begin : g_used
@@ -137,7 +141,7 @@ module etn_decision
       assign prescale      = csr.prescale[PRESCALE_W*c+:PRESCALE_W];
       assign enabled       = (prescale != '0);
       assign reached       = (count + 1'b1 == prescale);
-      assign candidate     = score.valid && unmasked && class_bits[c];
+      assign candidate     = score.valid && unmasked && class_bits[c] && !perr[c];
       assign trig_bits[c]  = candidate && enabled && reached;
 
       // A PRESCALE write clears the count after a candidate of the same cycle
@@ -179,6 +183,7 @@ module etn_decision
     word_next[WF_MODEL]                      = labels.model_valid;
     word_next[WF_ORBITERR]                   = labels.orbit_err;
     word_next[WF_BANK]                       = labels.model_bank;
+    word_next[WF_PERR+:MAX_CLASSES]          = perr;
     word_next[WF_SEQ+:TAG_W]                 = score.tag;
   end
 
@@ -201,5 +206,43 @@ module etn_decision
   end
 
   assign word.tag = word.word[WF_SEQ+:TAG_W];
+
+  // ---------------------------------------------------------------------------
+  // Parity failure and pass reports
+  // ---------------------------------------------------------------------------
+  // The report is taken from the word register, which loads in the decision
+  // cycle, so only the scrub flag and step need flops of their own.
+  logic             perr_valid;
+  logic             pass_done;
+  logic             scrub;
+  logic [DEPTH-1:0] step;
+  logic             pass_last;
+
+  assign pass_last = &labels.step[DEPTH-2:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      perr_valid <= 1'b0;
+      pass_done  <= 1'b0;
+    end else begin
+      perr_valid <= score.valid && (perr != '0);
+      pass_done  <= score.valid && labels.scrub && labels.model_valid && pass_last;
+    end
+  end
+
+  always_ff @(posedge word_clk) begin
+    scrub <= labels.scrub;
+    step  <= labels.scrub ? labels.step[DEPTH-1:0] : '0;
+  end
+
+  assign csr.perr_valid   = perr_valid;
+  assign csr.perr_classes = word.word[WF_PERR+:MAX_CLASSES];
+  assign csr.perr_bank    = word.word[WF_BANK];
+  assign csr.perr_scrub   = scrub;
+  assign csr.perr_step    = STEP_W'(step);
+  assign csr.perr_bx      = word.word[WF_BX+:BX_W];
+  assign csr.perr_orbit   = word.word[WF_ORBIT+:16];
+  assign csr.pass_done    = pass_done;
+  assign csr.pass_bank    = word.word[WF_BANK];
 
 endmodule : etn_decision

@@ -54,16 +54,19 @@ module etn_regs
   localparam int IndexW = CSR_ADDR_W - 2;
   localparam int MapWords = 1 << IndexW;
   localparam int RateW = 32;
-  localparam int ErrSources = 9;  // ERR_SHORT to ERR_PLAY, then SPY_SKIPPED
+  localparam int HalfW = RateW / 2;
+  localparam int ErrSources = 10;  // ERR_SHORT to ERR_PLAY, SPY_SKIPPED, ERR_PARITY
   localparam int CtrlW = CTRL_PLAY_PARK + 1;
   localparam int LinesW = 16;
   localparam int FramesW = 6;
   localparam int ParkW = 5;
 
-  // Counter rows: ERR_* and SPY_SKIPPED, RATE_SEQ, then two banks of rate
-  // counts, one counting the live window and one holding the last window
+  // Counter rows: ERR_*, SPY_SKIPPED and ERR_PARITY, RATE_SEQ, the pass
+  // counts, then two banks of rate counts, one counting the live window and
+  // one holding the last window
   localparam int RowSeq = ErrSources;
-  localparam int RowRate = ErrSources + 1;
+  localparam int RowPass = ErrSources + 1;
+  localparam int RowRate = ErrSources + 2;
   localparam int Rows = RowRate + 2 * MAX_CLASSES;
   localparam int RowW = $clog2(Rows);
 
@@ -109,6 +112,8 @@ module etn_regs
     RW_PLAY_LINES,
     RW_PLAY_FRAMES,
     RW_PLAY_PARK,
+    RW_SCRUB,
+    RW_PARITY_INJECT,
     RW_REGS
   } rw_reg_e;
 
@@ -122,6 +127,14 @@ module etn_regs
   function automatic logic [31:0] low_bits(input int width);
     return 32'((64'd1 << width) - 1);
   endfunction
+
+  // ARM of PARITY_INJECT is cleared by the loader and is kept apart
+  localparam logic [31:0] BxBits = low_bits(BX_W);
+  localparam logic [31:0] WordBits = low_bits(INJ_WORD_W);
+  localparam logic [31:0] LaneBits = low_bits(ENGINE_GROUP);
+  localparam logic [31:0] ScrubStored = (BxBits << SCRUB_FIRST) | (BxBits << SCRUB_LAST) |
+      (32'd1 << SCRUB_EN);
+  localparam logic [31:0] InjectStored = (WordBits << INJ_WORD) | (LaneBits << INJ_LANES);
 
   // offset, stored bits and reset value
   localparam rw_reg_t RwRegs[RW_REGS] = '{
@@ -148,7 +161,9 @@ module etn_regs
       '{R_PLAY_STRIDE, low_bits(32), 32'd0},
       '{R_PLAY_LINES, low_bits(LinesW), 32'd0},
       '{R_PLAY_FRAMES, low_bits(FramesW), 32'd0},
-      '{R_PLAY_PARK, low_bits(ParkW), 32'd0}
+      '{R_PLAY_PARK, low_bits(ParkW), 32'd0},
+      '{R_SCRUB, ScrubStored, 32'd0},
+      '{R_PARITY_INJECT, InjectStored, 32'd0}
   };
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -198,14 +213,17 @@ module etn_regs
     map |= block(R_ERR_SHORT, R_IRQ_ENABLE);
     map |= block(R_SPY_BASE, R_SPY_STAT_BASE);
     map |= block(R_PLAY_BASE, R_PLAY_FRAME);
+    map |= block(R_SCRUB, R_PARITY_INJECT);
     return map;
   endfunction
 
   localparam logic [MapWords-1:0] Map = map_of_blocks();
 
-  // ERR_SHORT to ERR_PLAY are contiguous, and SPY_SKIPPED stands apart
+  // ERR_SHORT to ERR_PLAY are contiguous, and SPY_SKIPPED and ERR_PARITY
+  // stand apart
   function automatic logic [CSR_ADDR_W-1:0] err_offset(input int n);
-    return n < ErrSources - 1 ? R_ERR_SHORT + CSR_ADDR_W'(4 * n) : R_SPY_SKIPPED;
+    if (n < ErrSources - 2) return R_ERR_SHORT + CSR_ADDR_W'(4 * n);
+    return n == ErrSources - 2 ? R_SPY_SKIPPED : R_ERR_PARITY;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -230,7 +248,7 @@ module etn_regs
   logic [           MAX_CLASSES-1:0] wr_prescale;
   logic [            ErrSources-1:0] wr_err_count;
 
-  logic [                      31:0] rw_word        [RW_REGS];
+  logic [                      31:0] rw_word            [RW_REGS];
   logic [                 CtrlW-1:0] ctrl;
   logic [                      31:0] model_base;
   logic [                      31:0] model_len;
@@ -259,22 +277,39 @@ module etn_regs
   logic [                  Rows-1:0] row_event;
   logic [                  Rows-1:0] row_clear;
   logic [                  Rows-1:0] row_fresh;
-  logic [                 PendW-1:0] row_pend       [   Rows];
+  logic [                 PendW-1:0] row_pend           [   Rows];
   logic [                  RowW-1:0] slot;
   logic [                  RowW-1:0] slot_q;
+  logic [           MODEL_BANKS-1:0] pass_event;
+  logic [           MODEL_BANKS-1:0] pass_clear;
+  logic                              upper_fresh;
+  logic [             RatePendW-1:0] upper_pend;
   logic [                 RateW-1:0] commit_rdata;
+  logic                              commit_pass;
+  logic                              commit_upper_fresh;
   logic [                 RateW-1:0] commit_base;
   logic [                   PendW:0] commit_add;
+  logic [                   HalfW:0] commit_lower;
+  logic [             RatePendW-1:0] commit_carry;
+  logic [                 HalfW-1:0] commit_upper;
   logic [                 RateW-1:0] commit_sum;
   logic [                 RateW-1:0] commit_value;
   logic                              rd_en;
   logic                              rd_counter;
   logic [                  RowW-1:0] rd_row;
+  logic                              rd_pass;
   logic                              read_counter_q;
   logic                              read_fresh_q;
   logic [                 PendW-1:0] read_pend_q;
   logic                              read_sat_q;
+  logic                              read_pass_q;
+  logic                              read_upper_fresh_q;
+  logic [             RatePendW-1:0] read_upper_pend_q;
   logic [                 RateW-1:0] read_rdata;
+  logic [                 RateW-1:0] read_base;
+  logic [                   HalfW:0] read_lower;
+  logic [             RatePendW-1:0] read_carry;
+  logic [                 HalfW-1:0] read_upper;
   logic [                 RateW-1:0] read_sum;
   logic [                 RateW-1:0] read_value;
   logic [                      31:0] axil_rdata;
@@ -290,6 +325,22 @@ module etn_regs
   logic [               FramesW-1:0] spy_frames;
   logic [                 ParkW-1:0] spy_park;
   logic [                      31:0] spy_stat_base;
+  logic [           MODEL_BANKS-1:0] perr_sticky;
+  logic                              capture;
+  logic                              captured;
+  logic                              capture_clk;
+  logic [                  BX_W-1:0] capture_bx;
+  logic [               CLASSES-1:0] capture_classes;
+  logic                              capture_bank;
+  logic                              capture_scrub;
+  logic [                 DEPTH-1:0] capture_step;
+  logic [                      15:0] capture_orbit;
+  logic [                      31:0] perr_info_word;
+  logic [                      31:0] scrub_word;
+  logic [                      31:0] inject_word;
+  logic                              inject_arm;
+  logic                              wr_inject;
+
   logic [                      31:0] play_base;
   logic [                      31:0] play_stride;
   logic [                LinesW-1:0] play_lines;
@@ -504,6 +555,7 @@ module etn_regs
   // RC counters saturate, and a clearing write loads the event of its own
   // cycle
   assign err_event = {
+    csr.perr_valid,
     csr.spy_skip,
     csr.play_miss,
     csr.err_orbit,
@@ -522,6 +574,16 @@ module etn_regs
 
   assign row_event[RowSeq] = rate_end;
   assign row_clear[RowSeq] = !rst_n;
+
+  // Pass count of bank 0 in the row, of bank 1 in the upper half kept beside
+  // it. A commit into a bank restarts its count.
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_pass
+    assign pass_event[b] = csr.pass_done && csr.pass_bank == b;
+    assign pass_clear[b] = !rst_n || (model_bank.commit && model_bank.commit_bank == b);
+  end
+
+  assign row_event[RowPass] = pass_event[0];
+  assign row_clear[RowPass] = pass_clear[0];
 
   // Classes at or above CLASSES never count
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -564,6 +626,19 @@ module etn_regs
     assign row_pend[r]  = PendW'(pend);
   end
 
+  // Upper half of the pass row
+  always_ff @(posedge clk) begin
+    if (pass_clear[1]) begin
+      upper_fresh <= 1'b1;
+      upper_pend  <= RatePendW'(rst_n && pass_event[1]);
+    end else if (commit_pass) begin
+      upper_fresh <= 1'b0;
+      upper_pend  <= '0;
+    end else begin
+      upper_pend <= upper_pend + RatePendW'(pass_event[1]);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Commit schedule
   // ---------------------------------------------------------------------------
@@ -577,9 +652,20 @@ module etn_regs
 
   always_ff @(posedge clk) slot_q <= !rst_n ? RowW'(Rows - 1) : slot;
 
-  assign commit_base = row_fresh[slot_q] ? '0 : commit_rdata;
+  // The pass row adds its halves apart, so the count of bank 0 wraps at
+  // 65536 without a carry into the count of bank 1
+  assign commit_pass = slot_q == RowW'(RowPass);
+  assign commit_upper_fresh = commit_pass ? upper_fresh : row_fresh[slot_q];
+  assign commit_base = {
+    commit_upper_fresh ? '0 : commit_rdata[RateW-1:HalfW],
+    row_fresh[slot_q] ? '0 : commit_rdata[HalfW-1:0]
+  };
   assign commit_add = row_pend[slot_q] + row_event[slot_q];
-  assign commit_sum = commit_base + RateW'(commit_add);
+  assign commit_lower = {1'b0, commit_base[HalfW-1:0]} + (HalfW + 1)'(commit_add);
+  assign commit_carry = commit_pass ? upper_pend + RatePendW'(pass_event[1]) :
+      RatePendW'(commit_lower[HalfW]);
+  assign commit_upper = commit_base[RateW-1:HalfW] + HalfW'(commit_carry);
+  assign commit_sum = {commit_upper, commit_lower[HalfW-1:0]};
 
   // An error count is at most 65535 plus one round of increments, so bit 16
   // marks its saturation
@@ -612,6 +698,7 @@ module etn_regs
       if (index == index_of(err_offset(n))) row = RowW'(n);
     end
     if (index == index_of(R_RATE_SEQ)) row = RowW'(RowSeq);
+    if (index == index_of(R_SCRUB_PASS)) row = RowW'(RowPass);
     for (int c = 0; c < MAX_CLASSES; c++) begin
       if (index == index_at(R_RATE_COUNT0, IndexW'(c))) begin
         row = RowW'(RowRate + (rate_bank ? 0 : MAX_CLASSES) + c);
@@ -622,7 +709,7 @@ module etn_regs
 
   function automatic logic counter_at(input logic [IndexW-1:0] index);
     logic hit;
-    hit = index == index_of(R_RATE_SEQ);
+    hit = index == index_of(R_RATE_SEQ) || index == index_of(R_SCRUB_PASS);
     for (int n = 0; n < ErrSources; n++) hit |= index == index_of(err_offset(n));
     for (int c = 0; c < MAX_CLASSES; c++) hit |= index == index_at(R_RATE_COUNT0, IndexW'(c));
     return hit;
@@ -631,6 +718,7 @@ module etn_regs
   assign rd_en      = s_axil_arvalid && s_axil_arready;
   assign rd_counter = counter_at(rd_index);
   assign rd_row     = row_of(rd_index);
+  assign rd_pass    = rd_row == RowW'(RowPass);
 
   etn_ram_1r1w #(
       .WORDS(Rows),
@@ -652,13 +740,22 @@ module etn_regs
 
   always_ff @(posedge clk) begin
     if (rd_en) begin
-      read_fresh_q <= row_fresh[rd_row];
-      read_pend_q  <= row_pend[rd_row];
-      read_sat_q   <= rd_row < RowW'(ErrSources);
+      read_fresh_q       <= row_fresh[rd_row];
+      read_pend_q        <= row_pend[rd_row];
+      read_sat_q         <= rd_row < RowW'(ErrSources);
+      read_pass_q        <= rd_pass;
+      read_upper_fresh_q <= rd_pass ? upper_fresh : row_fresh[rd_row];
+      read_upper_pend_q  <= upper_pend;
     end
   end
 
-  assign read_sum = (read_fresh_q ? '0 : read_rdata) + RateW'(read_pend_q);
+  assign read_base = {
+    read_upper_fresh_q ? '0 : read_rdata[RateW-1:HalfW], read_fresh_q ? '0 : read_rdata[HalfW-1:0]
+  };
+  assign read_lower = {1'b0, read_base[HalfW-1:0]} + (HalfW + 1)'(read_pend_q);
+  assign read_carry = read_pass_q ? read_upper_pend_q : RatePendW'(read_lower[HalfW]);
+  assign read_upper = read_base[RateW-1:HalfW] + HalfW'(read_carry);
+  assign read_sum = {read_upper, read_lower[HalfW-1:0]};
   assign read_value = (read_sat_q && read_sum[ERRCNT_W]) ? RateW'({ERRCNT_W{1'b1}}) : read_sum;
   assign s_axil_rdata = read_counter_q ? read_value : axil_rdata;
 
@@ -685,6 +782,7 @@ module etn_regs
   assign irq_event[IRQ_PLAY_ERR] = csr.play_err;
   assign irq_event[IRQ_SWAP_DONE] = model_bank.swap_done;
   assign irq_event[IRQ_SWAP_ERR] = model_bank.swap_err;
+  assign irq_event[IRQ_PERR] = csr.perr_valid;
 
   assign irq_clear = wr_irq_status ? IRQ_W'(written('0)) : '0;
 
@@ -695,6 +793,87 @@ module etn_regs
 
   // The pending bits clear only at the end of the first reset cycle
   assign irq = rst_n && |(irq_status & irq_enable);
+
+  // ---------------------------------------------------------------------------
+  // Parity failures
+  // ---------------------------------------------------------------------------
+  // A bank's error bit clears when a load into it commits, and a failure of
+  // the same cycle, which the drain rule excludes, keeps it set
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_perr_bank
+    always_ff @(posedge clk) begin
+      if (!rst_n) perr_sticky[b] <= 1'b0;
+      else if (csr.perr_valid && csr.perr_bank == b) perr_sticky[b] <= 1'b1;
+      else if (model_bank.commit && model_bank.commit_bank == b) perr_sticky[b] <= 1'b0;
+    end
+  end
+
+  // The first failure while PERR is clear, or in the write cycle of its W1C,
+  // is captured. Until the first capture after reset both registers read 0,
+  // so the data needs no reset.
+  assign capture = csr.perr_valid && (!irq_status[IRQ_PERR] || irq_clear[IRQ_PERR]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) captured <= 1'b0;
+    else if (capture) captured <= 1'b1;
+  end
+
+  etn_clock_gate u_capture_gate (
+      .clk (clk),
+      .en  (capture),
+      .gclk(capture_clk)
+  );
+
+  always_ff @(posedge capture_clk) begin
+    capture_bx      <= csr.perr_bx;
+    capture_classes <= csr.perr_classes[CLASSES-1:0];
+    capture_bank    <= csr.perr_bank;
+    capture_scrub   <= csr.perr_scrub;
+    capture_step    <= csr.perr_step[DEPTH-1:0];
+    capture_orbit   <= csr.perr_orbit;
+  end
+
+  if (CLASSES < MAX_CLASSES) begin : g_unused_classes
+    logic unused_classes;
+
+    assign unused_classes = ^csr.perr_classes[MAX_CLASSES-1:CLASSES];
+  end
+
+  if (DEPTH < STEP_W) begin : g_unused_step
+    logic unused_step;
+
+    assign unused_step = ^csr.perr_step[STEP_W-1:DEPTH];
+  end
+
+  always_comb begin
+    perr_info_word                   = '0;
+    perr_info_word[PI_BX+:BX_W]      = capture_bx;
+    perr_info_word[PI_PERR+:CLASSES] = capture_classes;
+    perr_info_word[PI_BANK]          = capture_bank;
+    perr_info_word[PI_SCRUB]         = capture_scrub;
+    perr_info_word[PI_STEP+:DEPTH]   = capture_step;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scrub and injection fields
+  // ---------------------------------------------------------------------------
+  assign scrub_word  = rw_word[RW_SCRUB];
+  assign inject_word = rw_word[RW_PARITY_INJECT];
+
+  // The loader takes ARM in the write cycle of a LOAD, never in that of a
+  // PARITY_INJECT write
+  always_ff @(posedge clk) begin
+    if (!rst_n || csr.inject_take) inject_arm <= 1'b0;
+    else if (wr_inject && wr_strb[INJ_ARM/8]) inject_arm <= wr_data[INJ_ARM];
+  end
+
+  assign wr_inject        = wr_en && wr_index == index_of(R_PARITY_INJECT);
+
+  assign csr.scrub_en     = scrub_word[SCRUB_EN];
+  assign csr.scrub_first  = scrub_word[SCRUB_FIRST+:BX_W];
+  assign csr.scrub_last   = scrub_word[SCRUB_LAST+:BX_W];
+  assign csr.inject_arm   = inject_arm;
+  assign csr.inject_word  = inject_word[INJ_WORD+:INJ_WORD_W];
+  assign csr.inject_lanes = inject_word[INJ_LANES+:ENGINE_GROUP];
 
   // ---------------------------------------------------------------------------
   // Read multiplexer
@@ -714,6 +893,7 @@ module etn_regs
     status_word[ST_VALID+:MODEL_BANKS] = model_bank.valid;
     status_word[ST_SWAP_PEND]          = model_bank.swap_pending;
     status_word[ST_SWAP_CAUSE+:4]      = model_bank.swap_cause;
+    status_word[ST_PERR+:MODEL_BANKS]  = perr_sticky;
   end
 
   always_comb begin
@@ -759,6 +939,11 @@ module etn_regs
       index_of(R_PLAY_FRAMES):   rd_data[FramesW-1:0] = play_frames;
       index_of(R_PLAY_PARK):     rd_data[ParkW-1:0] = play_park;
       index_of(R_PLAY_FRAME):    rd_data = csr.play_frame;
+      index_of(R_SCRUB):         rd_data = scrub_word;
+      index_of(R_SCRUB_STEP):    rd_data[MODEL_BANKS*STEP_W-1:0] = csr.scrub_step;
+      index_of(R_PERR_INFO):     if (captured) rd_data = perr_info_word;
+      index_of(R_PERR_ORBIT):    if (captured) rd_data[15:0] = capture_orbit;
+      index_of(R_PARITY_INJECT): rd_data = inject_word | (32'(inject_arm) << INJ_ARM);
       default:                   ;
     endcase
   end

@@ -1,5 +1,5 @@
 // =============================================================================
-// etn_score_reduce.sv : slot adder tree and class score accumulators
+// etn_score_reduce.sv : slot adder tree, class scores and failures
 // =============================================================================
 
 module etn_score_reduce
@@ -56,12 +56,17 @@ module etn_score_reduce
     end
   end
 
-  logic [SumW-1:0] sum_delay[Stages];
+  logic [SumW-1:0] sum_delay [Stages];
+
+  // Slot failure, delayed with the sum
+  logic            fail_delay[Stages];
 
   always_ff @(posedge clk) begin
-    sum_delay[0] <= g_level[Stages].node;
+    sum_delay[0]  <= g_level[Stages].node;
+    fail_delay[0] <= |leaf.fails;
     for (int k = 1; k < Stages; k++) begin
-      sum_delay[k] <= sum_delay[k-1];
+      sum_delay[k]  <= sum_delay[k-1];
+      fail_delay[k] <= fail_delay[k-1];
     end
   end
 
@@ -223,10 +228,17 @@ module etn_score_reduce
     else clamped = ScoreMax;
   end
 
+  // The failure flag of a class uses the same selects as its score. A slot
+  // that takes the class adds its failure, and a restart clears the flag.
+  logic slot_fail;
+
+  assign slot_fail = fail_delay[Stages-1];
+
   for (genvar c = 0; c < MAX_CLASSES; c++) begin : g_class
     if (c < CLASSES) begin : g_used
       logic [SCORE_W-1:0] acc;
       logic [SCORE_W-1:0] acc_next;
+      logic               fail;
 
       always_comb begin
         acc_next = ({SCORE_W{take[c]}} & clamped) | ({SCORE_W{keep[c]}} & acc)
@@ -234,13 +246,16 @@ module etn_score_reduce
       end
 
       always_ff @(posedge clk) begin
-        acc <= acc_next;
+        acc  <= acc_next;
+        fail <= (take[c] && (slot_fail || (from_acc[c] && fail))) || (keep[c] && fail);
       end
 
       assign acc_set[c]                       = acc;
       assign score.scores[SCORE_W*c+:SCORE_W] = acc;
+      assign score.perr[c]                    = fail;
     end else begin : g_unused
       assign score.scores[SCORE_W*c+:SCORE_W] = '0;
+      assign score.perr[c]                    = 1'b0;
     end
   end
 

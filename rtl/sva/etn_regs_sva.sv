@@ -5,8 +5,10 @@
 module etn_regs_sva
   import etn_pkg::*;
 #(
-    localparam int Counters = 9,  // ERR_SHORT to ERR_PLAY, then SPY_SKIPPED
-    localparam int Rows = Counters + 1 + 2 * MAX_CLASSES,
+    parameter int DEPTH = DEF_DEPTH,
+    parameter int CLASSES = DEF_CLASSES,
+    localparam int Counters = 10,  // ERR_SHORT to ERR_PLAY, SPY_SKIPPED, ERR_PARITY
+    localparam int Rows = Counters + 2 + 2 * MAX_CLASSES,
     localparam int RowW = $clog2(Rows),
     localparam int PendW = $clog2(Rows + 1)
 ) (
@@ -67,6 +69,28 @@ module etn_regs_sva
     input logic swap_done,
     input logic swap_err,
 
+    // parity failures, passes and commits
+    input logic                   perr_valid,
+    input logic [MAX_CLASSES-1:0] perr_classes,
+    input logic                   perr_bank,
+    input logic                   perr_scrub,
+    input logic [     STEP_W-1:0] perr_step,
+    input logic [       BX_W-1:0] perr_bx,
+    input logic [           15:0] perr_orbit,
+    input logic                   pass_done,
+    input logic                   pass_bank,
+    input logic                   bank_commit,
+    input logic                   bank_commit_bank,
+
+    // scrub and injection fields
+    input logic                    scrub_en,
+    input logic [        BX_W-1:0] scrub_first,
+    input logic [        BX_W-1:0] scrub_last,
+    input logic                    inject_arm,
+    input logic [  INJ_WORD_W-1:0] inject_word,
+    input logic [ENGINE_GROUP-1:0] inject_lanes,
+    input logic                    inject_take,
+
     // rate window
     input logic                   trig_valid,
     input logic [MAX_CLASSES-1:0] trig_bits,
@@ -77,11 +101,15 @@ module etn_regs_sva
     // counter rows
     input logic [ Rows-1:0] row_event,
     input logic [ Rows-1:0] row_clear,
-    input logic [PendW-1:0] row_pend      [Rows],
+    input logic [PendW-1:0] row_pend          [Rows],
     input logic [ RowW-1:0] slot_q,
+    input logic [      1:0] upper_pend,
     input logic             read_counter_q,
     input logic             read_fresh_q,
     input logic [PendW-1:0] read_pend_q,
+    input logic             read_pass_q,
+    input logic             read_upper_fresh_q,
+    input logic [      1:0] read_upper_pend_q,
 
     // interrupt state
     input logic [IRQ_W-1:0] irq_status,
@@ -93,9 +121,10 @@ module etn_regs_sva
 
   // word index of counter n
   function automatic logic [CSR_ADDR_W-3:0] counter_index(input int n);
-    return n < Counters - 1 ? R_ERR_SHORT[CSR_ADDR_W-1:2] + (CSR_ADDR_W - 2)'(n) :
-        R_SPY_SKIPPED[CSR_ADDR_W-1:2];
+    if (n < Counters - 2) return R_ERR_SHORT[CSR_ADDR_W-1:2] + (CSR_ADDR_W - 2)'(n);
+    return n == Counters - 2 ? R_SPY_SKIPPED[CSR_ADDR_W-1:2] : R_ERR_PARITY[CSR_ADDR_W-1:2];
   endfunction
+
 
   logic                         aw_hs;
   logic                         w_hs;
@@ -134,6 +163,8 @@ module etn_regs_sva
   logic                         counter_read;
   logic [                 31:0] counter_value;
   logic [                 31:0] counter_expected;
+  logic [           PASS_W-1:0] pass_count          [MODEL_BANKS];
+  logic                         commit_pass_row;
 
   assign aw_hs = s_axil_awvalid && s_axil_awready;
   assign w_hs  = s_axil_wvalid && s_axil_wready;
@@ -218,9 +249,19 @@ module etn_regs_sva
   assign irq_event[IRQ_PLAY_ERR] = play_err;
   assign irq_event[IRQ_SWAP_DONE] = swap_done;
   assign irq_event[IRQ_SWAP_ERR] = swap_err;
+  assign irq_event[IRQ_PERR] = perr_valid;
 
   assign count_event = {
-    spy_skip, play_miss, err_orbit, err_stray, err_extra, err_missing, err_late, err_long, err_short
+    perr_valid,
+    spy_skip,
+    play_miss,
+    err_orbit,
+    err_stray,
+    err_extra,
+    err_missing,
+    err_late,
+    err_long,
+    err_short
   };
 
   // ---------------------------------------------------------------------------
@@ -441,6 +482,10 @@ module etn_regs_sva
       counter_read  = 1'b1;
       counter_value = rate_seq;
     end
+    if (s_axil_araddr[CSR_ADDR_W-1:2] == R_SCRUB_PASS[CSR_ADDR_W-1:2]) begin
+      counter_read  = 1'b1;
+      counter_value = {pass_count[1], pass_count[0]};
+    end
     for (int c = 0; c < MAX_CLASSES; c++) begin
       if (s_axil_araddr[CSR_ADDR_W-1:2] == R_RATE_COUNT0[CSR_ADDR_W-1:2] + (CSR_ADDR_W - 2)'(c))
       begin
@@ -462,10 +507,17 @@ module etn_regs_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     counter_read |=> s_axil_rdata == counter_expected);
 
-  // A row with its fresh flag set and nothing pending reads zero
+  // A row with its fresh flag set and nothing pending reads zero. The pass
+  // row keeps a fresh flag and a pending count for each half.
   a_fresh_reads_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_rvalid && read_counter_q && read_fresh_q && read_pend_q == '0 |-> s_axil_rdata == '0);
+    s_axil_rvalid && read_counter_q && read_fresh_q && read_pend_q == '0 |->
+      s_axil_rdata[PASS_W-1:0] == '0 && (read_pass_q || s_axil_rdata == '0));
+
+  a_upper_fresh_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && read_counter_q && read_pass_q && read_upper_fresh_q && read_upper_pend_q == '0
+      |-> s_axil_rdata[31:PASS_W] == '0);
 
   // ---------------------------------------------------------------------------
   // Pending increments
@@ -479,70 +531,250 @@ module etn_regs_sva
         row_pend[r] < PendW'(r < Counters ? Rows : 3));
   end
 
+  a_upper_pend_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pass_done && pass_bank && !commit_pass_row |-> upper_pend < 2'd3);
+
+  // ---------------------------------------------------------------------------
+  // Pass counts
+  // ---------------------------------------------------------------------------
+  // A commit into a bank restarts its count at the end of the commit cycle.
+  // No pass of a bank is reported in the cycle of a commit into it, because
+  // the load waits for the scrub crossings of its bank.
+  logic                   pass_read;
+  logic [MODEL_BANKS-1:0] restarted;
+
+  assign commit_pass_row = slot_q == RowW'(Counters + 1);
+  assign pass_read = ar_hs && s_axil_araddr[CSR_ADDR_W-1:2] == R_SCRUB_PASS[CSR_ADDR_W-1:2];
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < MODEL_BANKS; b++) begin
+      if (!rst_n || (bank_commit && bank_commit_bank == 1'(b))) pass_count[b] <= '0;
+      else if (pass_done && pass_bank == 1'(b)) pass_count[b] <= pass_count[b] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < MODEL_BANKS; b++) begin
+      restarted[b] <= rst_n && bank_commit && bank_commit_bank == 1'(b);
+    end
+  end
+
+  a_pass_apart_from_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_commit && pass_done |-> pass_bank != bank_commit_bank);
+
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_pass
+    a_pass_restart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      restarted[b] && pass_read |=> s_axil_rdata[PASS_W*b+:PASS_W] == '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Parity failure state
+  // ---------------------------------------------------------------------------
+  logic [MODEL_BANKS-1:0] perr_sticky;
+  logic                   capture;
+  logic [           31:0] info_expected;
+  logic [           15:0] orbit_expected;
+  logic                   info_read;
+  logic                   orbit_read;
+  logic [           31:0] info_next;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < MODEL_BANKS; b++) begin
+      if (!rst_n) perr_sticky[b] <= 1'b0;
+      else if (perr_valid && perr_bank == 1'(b)) perr_sticky[b] <= 1'b1;
+      else if (bank_commit && bank_commit_bank == 1'(b)) perr_sticky[b] <= 1'b0;
+    end
+  end
+
+  a_perr_apart_from_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_commit && perr_valid |-> perr_bank != bank_commit_bank);
+
+  a_status_perr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    status_read |=> s_axil_rdata[ST_PERR+:MODEL_BANKS] == $past(
+      perr_sticky
+  ));
+
+  // The capture is made while PERR reads clear and in the write cycle of its
+  // W1C, and held otherwise
+  assign capture = perr_valid && (!irq_status[IRQ_PERR] || irq_w1c[IRQ_PERR]);
+
+  always_comb begin
+    info_next                   = '0;
+    info_next[PI_BX+:BX_W]      = perr_bx;
+    info_next[PI_PERR+:CLASSES] = perr_classes[CLASSES-1:0];
+    info_next[PI_BANK]          = perr_bank;
+    info_next[PI_SCRUB]         = perr_scrub;
+    info_next[PI_STEP+:DEPTH]   = perr_step[DEPTH-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      info_expected  <= '0;
+      orbit_expected <= '0;
+    end else if (capture) begin
+      info_expected  <= info_next;
+      orbit_expected <= perr_orbit;
+    end
+  end
+
+  assign info_read  = ar_hs && s_axil_araddr[CSR_ADDR_W-1:2] == R_PERR_INFO[CSR_ADDR_W-1:2];
+  assign orbit_read = ar_hs && s_axil_araddr[CSR_ADDR_W-1:2] == R_PERR_ORBIT[CSR_ADDR_W-1:2];
+
+  a_perr_info_read :
+  assert property (@(posedge clk) disable iff (!rst_n) info_read |=> s_axil_rdata == $past(
+      info_expected
+  ));
+
+  a_perr_orbit_read :
+  assert property (@(posedge clk) disable iff (!rst_n) orbit_read |=> s_axil_rdata == 32'($past(
+      orbit_expected
+  )));
+
+  // A report names a class, and a step only for a scrub crossing
+  a_perr_report_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    perr_valid |-> perr_classes != '0 && (perr_scrub || perr_step == '0));
+
+  // ---------------------------------------------------------------------------
+  // Scrub and injection fields
+  // ---------------------------------------------------------------------------
+  logic inject_write;
+  logic scrub_write;
+
+  assign inject_write = commit && commit_addr[CSR_ADDR_W-1:2] == R_PARITY_INJECT[CSR_ADDR_W-1:2];
+  assign scrub_write  = commit && commit_addr[CSR_ADDR_W-1:2] == R_SCRUB[CSR_ADDR_W-1:2];
+
+  a_arm_reset :
+  assert property (@(posedge clk) !rst_n |=> !inject_arm);
+
+  a_arm_take :
+  assert property (@(posedge clk) disable iff (!rst_n) inject_take |=> !inject_arm);
+
+  a_arm_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inject_write && commit_strb[INJ_ARM/8] && !inject_take |=> inject_arm == $past(
+      commit_data[INJ_ARM]
+  ));
+
+  a_arm_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(inject_write && commit_strb[INJ_ARM/8]) && !inject_take |=> $stable(
+      inject_arm
+  ));
+
+  a_inject_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) !inject_write |=> $stable(
+      inject_word
+  ) && $stable(
+      inject_lanes
+  ));
+
+  a_scrub_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) !scrub_write |=> $stable(
+      scrub_en
+  ) && $stable(
+      scrub_first
+  ) && $stable(
+      scrub_last
+  ));
+
+  a_scrub_reset :
+  assert property (@(posedge clk) !rst_n |=> !scrub_en && scrub_first == '0 && scrub_last == '0);
+
 endmodule : etn_regs_sva
 
-bind etn_regs etn_regs_sva u_etn_regs_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .s_axil_awaddr    (s_axil_awaddr),
-    .s_axil_awvalid   (s_axil_awvalid),
-    .s_axil_awready   (s_axil_awready),
-    .s_axil_wdata     (s_axil_wdata),
-    .s_axil_wstrb     (s_axil_wstrb),
-    .s_axil_wvalid    (s_axil_wvalid),
-    .s_axil_wready    (s_axil_wready),
-    .s_axil_bresp     (s_axil_bresp),
-    .s_axil_bvalid    (s_axil_bvalid),
-    .s_axil_bready    (s_axil_bready),
-    .s_axil_araddr    (s_axil_araddr),
-    .s_axil_arvalid   (s_axil_arvalid),
-    .s_axil_arready   (s_axil_arready),
-    .s_axil_rdata     (s_axil_rdata),
-    .s_axil_rresp     (s_axil_rresp),
-    .s_axil_rvalid    (s_axil_rvalid),
-    .s_axil_rready    (s_axil_rready),
-    .load_req         (csr.load_req),
-    .abort_req        (csr.abort_req),
-    .swap_req         (model_bank.swap_req),
-    .swap_with_load   (model_bank.swap_with_load),
-    .swap_orbit       (model_bank.swap_orbit),
-    .load_wait        (model_bank.load_wait),
-    .active           (model_bank.active),
-    .valid            (model_bank.valid),
-    .swap_pending     (model_bank.swap_pending),
-    .swap_cause       (model_bank.swap_cause),
-    .load_done        (csr.load_done),
-    .load_err         (csr.load_err),
-    .err_short        (csr.err_short),
-    .err_long         (csr.err_long),
-    .err_late         (csr.err_late),
-    .err_missing      (csr.err_missing),
-    .err_extra        (csr.err_extra),
-    .err_stray        (csr.err_stray),
-    .err_orbit        (csr.err_orbit),
-    .play_miss        (csr.play_miss),
-    .spy_skip         (csr.spy_skip),
-    .spy_start        (csr.spy_start),
-    .spy_done         (csr.spy_done),
-    .spy_err          (csr.spy_err),
-    .play_start       (csr.play_start),
-    .play_done        (csr.play_done),
-    .play_err         (csr.play_err),
-    .swap_done        (model_bank.swap_done),
-    .swap_err         (model_bank.swap_err),
-    .trig_valid       (csr.trig_valid),
-    .trig_bits        (csr.trig_bits),
-    .rate_word        (rate_word),
-    .rate_end         (rate_end),
-    .rate_window_write(wr_rate_window),
-    .row_event        (row_event),
-    .row_clear        (row_clear),
-    .row_pend         (row_pend),
-    .slot_q           (slot_q),
-    .read_counter_q   (read_counter_q),
-    .read_fresh_q     (read_fresh_q),
-    .read_pend_q      (read_pend_q),
-    .irq_status       (irq_status),
-    .irq_enable       (irq_enable),
-    .irq              (irq)
+bind etn_regs etn_regs_sva #(
+    .DEPTH  (DEPTH),
+    .CLASSES(CLASSES)
+) u_etn_regs_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_axil_awaddr     (s_axil_awaddr),
+    .s_axil_awvalid    (s_axil_awvalid),
+    .s_axil_awready    (s_axil_awready),
+    .s_axil_wdata      (s_axil_wdata),
+    .s_axil_wstrb      (s_axil_wstrb),
+    .s_axil_wvalid     (s_axil_wvalid),
+    .s_axil_wready     (s_axil_wready),
+    .s_axil_bresp      (s_axil_bresp),
+    .s_axil_bvalid     (s_axil_bvalid),
+    .s_axil_bready     (s_axil_bready),
+    .s_axil_araddr     (s_axil_araddr),
+    .s_axil_arvalid    (s_axil_arvalid),
+    .s_axil_arready    (s_axil_arready),
+    .s_axil_rdata      (s_axil_rdata),
+    .s_axil_rresp      (s_axil_rresp),
+    .s_axil_rvalid     (s_axil_rvalid),
+    .s_axil_rready     (s_axil_rready),
+    .load_req          (csr.load_req),
+    .abort_req         (csr.abort_req),
+    .swap_req          (model_bank.swap_req),
+    .swap_with_load    (model_bank.swap_with_load),
+    .swap_orbit        (model_bank.swap_orbit),
+    .load_wait         (model_bank.load_wait),
+    .active            (model_bank.active),
+    .valid             (model_bank.valid),
+    .swap_pending      (model_bank.swap_pending),
+    .swap_cause        (model_bank.swap_cause),
+    .load_done         (csr.load_done),
+    .load_err          (csr.load_err),
+    .err_short         (csr.err_short),
+    .err_long          (csr.err_long),
+    .err_late          (csr.err_late),
+    .err_missing       (csr.err_missing),
+    .err_extra         (csr.err_extra),
+    .err_stray         (csr.err_stray),
+    .err_orbit         (csr.err_orbit),
+    .play_miss         (csr.play_miss),
+    .spy_skip          (csr.spy_skip),
+    .spy_start         (csr.spy_start),
+    .spy_done          (csr.spy_done),
+    .spy_err           (csr.spy_err),
+    .play_start        (csr.play_start),
+    .play_done         (csr.play_done),
+    .play_err          (csr.play_err),
+    .swap_done         (model_bank.swap_done),
+    .swap_err          (model_bank.swap_err),
+    .perr_valid        (csr.perr_valid),
+    .perr_classes      (csr.perr_classes),
+    .perr_bank         (csr.perr_bank),
+    .perr_scrub        (csr.perr_scrub),
+    .perr_step         (csr.perr_step),
+    .perr_bx           (csr.perr_bx),
+    .perr_orbit        (csr.perr_orbit),
+    .pass_done         (csr.pass_done),
+    .pass_bank         (csr.pass_bank),
+    .bank_commit       (model_bank.commit),
+    .bank_commit_bank  (model_bank.commit_bank),
+    .scrub_en          (csr.scrub_en),
+    .scrub_first       (csr.scrub_first),
+    .scrub_last        (csr.scrub_last),
+    .inject_arm        (csr.inject_arm),
+    .inject_word       (csr.inject_word),
+    .inject_lanes      (csr.inject_lanes),
+    .inject_take       (csr.inject_take),
+    .trig_valid        (csr.trig_valid),
+    .trig_bits         (csr.trig_bits),
+    .rate_word         (rate_word),
+    .rate_end          (rate_end),
+    .rate_window_write (wr_rate_window),
+    .row_event         (row_event),
+    .row_clear         (row_clear),
+    .row_pend          (row_pend),
+    .slot_q            (slot_q),
+    .upper_pend        (upper_pend),
+    .read_counter_q    (read_counter_q),
+    .read_fresh_q      (read_fresh_q),
+    .read_pend_q       (read_pend_q),
+    .read_pass_q       (read_pass_q),
+    .read_upper_fresh_q(read_upper_fresh_q),
+    .read_upper_pend_q (read_upper_pend_q),
+    .irq_status        (irq_status),
+    .irq_enable        (irq_enable),
+    .irq               (irq)
 );

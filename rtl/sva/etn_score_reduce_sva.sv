@@ -1,23 +1,27 @@
 // =============================================================================
-// etn_score_reduce_sva.sv : slot order and score timing checks
+// etn_score_reduce_sva.sv : slot order, score timing and failure checks
 // =============================================================================
 
 module etn_score_reduce_sva
   import etn_pkg::*;
 #(
-    parameter int ENGINES = DEF_ENGINES
+    parameter int ENGINES = DEF_ENGINES,
+    parameter int CLASSES = DEF_CLASSES
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      leaf_valid,
-    input logic         [SLOT_W-1:0] leaf_slot,
-    input logic         [ TAG_W-1:0] leaf_tag,
-    input logic                      leaf_bank,
-    input logic                      load_we,
-    input img_section_e              load_section,
-    input logic                      load_bank,
-    input logic                      score_valid,
-    input logic         [ TAG_W-1:0] score_tag
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           leaf_valid,
+    input logic         [     SLOT_W-1:0] leaf_slot,
+    input logic         [      TAG_W-1:0] leaf_tag,
+    input logic                           leaf_bank,
+    input logic         [    ENGINES-1:0] leaf_fails,
+    input logic         [    CLASS_W-1:0] slot_class,
+    input logic                           load_we,
+    input img_section_e                   load_section,
+    input logic                           load_bank,
+    input logic                           score_valid,
+    input logic         [      TAG_W-1:0] score_tag,
+    input logic         [MAX_CLASSES-1:0] score_perr
 );
 
   localparam int Latency = SLOTS + add_stages(ENGINES);
@@ -134,10 +138,49 @@ module etn_score_reduce_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       settled && score_valid |-> score_tag == tag_line[Latency-1]);
 
+  // ---------------------------------------------------------------------------
+  // Failure per class
+  // ---------------------------------------------------------------------------
+  // The failures of a crossing are gathered here by the class of each slot,
+  // one cycle after the leaves, where the class map has been read. A class
+  // at or above CLASSES never reports a failure.
+  logic                   fail_q;
+  logic                   fail_valid_q;
+  logic                   fail_first_q;
+  logic                   fail_last_q;
+  logic [MAX_CLASSES-1:0] fail_hit;
+  logic [MAX_CLASSES-1:0] fail_gather;
+  logic [MAX_CLASSES-1:0] fail_expected;
+
+  always_ff @(posedge clk) begin
+    fail_q       <= |leaf_fails;
+    fail_valid_q <= rst_n && leaf_valid;
+    fail_first_q <= leaf_slot == '0;
+    fail_last_q  <= leaf_slot == SLOT_W'(SLOTS - 1);
+  end
+
+  always_comb begin
+    for (int c = 0; c < MAX_CLASSES; c++) begin
+      fail_hit[c] = c < CLASSES && fail_q && slot_class == CLASS_W'(c);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fail_valid_q) begin
+      fail_gather <= (fail_first_q ? '0 : fail_gather) | fail_hit;
+      if (fail_last_q) fail_expected <= (fail_first_q ? '0 : fail_gather) | fail_hit;
+    end
+  end
+
+  a_score_perr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled && score_valid |-> score_perr == fail_expected);
+
 endmodule : etn_score_reduce_sva
 
 bind etn_score_reduce etn_score_reduce_sva #(
-    .ENGINES(ENGINES)
+    .ENGINES(ENGINES),
+    .CLASSES(CLASSES)
 ) u_etn_score_reduce_sva (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -145,9 +188,12 @@ bind etn_score_reduce etn_score_reduce_sva #(
     .leaf_slot   (leaf.slot),
     .leaf_tag    (leaf.tag),
     .leaf_bank   (leaf.model_bank),
+    .leaf_fails  (leaf.fails),
+    .slot_class  (slot_class),
     .load_we     (load.we),
     .load_section(load.section),
     .load_bank   (load.bank),
     .score_valid (score.valid),
-    .score_tag   (score.tag)
+    .score_tag   (score.tag),
+    .score_perr  (score.perr)
 );
