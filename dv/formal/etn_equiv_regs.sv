@@ -70,7 +70,22 @@ module etn_equiv_regs
     input logic                   swap_done,
     input logic                   swap_err,
     input logic [MODEL_BANKS-1:0] valid,
-    input logic                   load_wait
+    input logic                   load_wait,
+    input logic                   commit,
+    input logic                   commit_bank,
+
+    // scrub steps, injection and parity reports
+    input logic [MODEL_BANKS*STEP_W-1:0] scrub_step,
+    input logic                          inject_take,
+    input logic                          perr_valid,
+    input logic [       MAX_CLASSES-1:0] perr_classes,
+    input logic                          perr_bank,
+    input logic                          perr_scrub,
+    input logic [            STEP_W-1:0] perr_step,
+    input logic [              BX_W-1:0] perr_bx,
+    input logic [                  15:0] perr_orbit,
+    input logic                          pass_done,
+    input logic                          pass_bank
 );
 
   // ===========================================================================
@@ -141,6 +156,19 @@ module etn_equiv_regs
   assign bank_original.swap_err     = swap_err;
   assign bank_original.valid        = valid;
   assign bank_original.load_wait    = load_wait;
+  assign bank_original.commit       = commit;
+  assign bank_original.commit_bank  = commit_bank;
+  assign csr_original.scrub_step    = scrub_step;
+  assign csr_original.inject_take   = inject_take;
+  assign csr_original.perr_valid    = perr_valid;
+  assign csr_original.perr_classes  = perr_classes;
+  assign csr_original.perr_bank     = perr_bank;
+  assign csr_original.perr_scrub    = perr_scrub;
+  assign csr_original.perr_step     = perr_step;
+  assign csr_original.perr_bx       = perr_bx;
+  assign csr_original.perr_orbit    = perr_orbit;
+  assign csr_original.pass_done     = pass_done;
+  assign csr_original.pass_bank     = pass_bank;
 
   // inputs of the mutant
   assign csr_mutant.model_ok        = model_ok;
@@ -182,6 +210,19 @@ module etn_equiv_regs
   assign bank_mutant.swap_err       = swap_err;
   assign bank_mutant.valid          = valid;
   assign bank_mutant.load_wait      = load_wait;
+  assign bank_mutant.commit         = commit;
+  assign bank_mutant.commit_bank    = commit_bank;
+  assign csr_mutant.scrub_step      = scrub_step;
+  assign csr_mutant.inject_take     = inject_take;
+  assign csr_mutant.perr_valid      = perr_valid;
+  assign csr_mutant.perr_classes    = perr_classes;
+  assign csr_mutant.perr_bank       = perr_bank;
+  assign csr_mutant.perr_scrub      = perr_scrub;
+  assign csr_mutant.perr_step       = perr_step;
+  assign csr_mutant.perr_bx         = perr_bx;
+  assign csr_mutant.perr_orbit      = perr_orbit;
+  assign csr_mutant.pass_done       = pass_done;
+  assign csr_mutant.pass_bank       = pass_bank;
 
   etn_regs #(
       .FEATURES(FEATURES),
@@ -266,7 +307,7 @@ module etn_equiv_regs
   // every cycle as well, because the induction step needs it as invariant.
   // A slot past the last row would read a word that the RAM model leaves
   // free, so the slots are held in range as part of the state relation
-  localparam int Rows = 10 + 2 * MAX_CLASSES;
+  localparam int Rows = 12 + 2 * MAX_CLASSES;
 
   logic            same_state;
   logic [Rows-1:0] same_row;
@@ -296,7 +337,21 @@ module etn_equiv_regs
       (u_original.u_counts.rdata == u_mutant.u_counts.rdata) &&
       (u_original.u_count_copy.words == u_mutant.u_count_copy.words) &&
       (u_original.u_count_copy.rdata == u_mutant.u_count_copy.rdata) &&
-      (u_original.irq_status == u_mutant.irq_status) && (same_row == '1);
+      (u_original.irq_status == u_mutant.irq_status) &&
+      (u_original.upper_fresh == u_mutant.upper_fresh) &&
+      (u_original.upper_pend == u_mutant.upper_pend) &&
+      (u_original.read_pass_q == u_mutant.read_pass_q) &&
+      (u_original.read_upper_fresh_q == u_mutant.read_upper_fresh_q) &&
+      (u_original.read_upper_pend_q == u_mutant.read_upper_pend_q) &&
+      (u_original.perr_sticky == u_mutant.perr_sticky) &&
+      (u_original.captured == u_mutant.captured) &&
+      (u_original.capture_bx == u_mutant.capture_bx) &&
+      (u_original.capture_classes == u_mutant.capture_classes) &&
+      (u_original.capture_bank == u_mutant.capture_bank) &&
+      (u_original.capture_scrub == u_mutant.capture_scrub) &&
+      (u_original.capture_step == u_mutant.capture_step) &&
+      (u_original.capture_orbit == u_mutant.capture_orbit) &&
+      (u_original.inject_arm == u_mutant.inject_arm) && (same_row == '1);
 
   for (genvar r = 0; r < Rows; r++) begin : g_row
     assign same_row[r] = (u_original.g_row[r].fresh == u_mutant.g_row[r].fresh) &&
@@ -342,6 +397,12 @@ module etn_equiv_regs
     assert (csr_original.play_lines == csr_mutant.play_lines);
     assert (csr_original.play_frames == csr_mutant.play_frames);
     assert (csr_original.play_park == csr_mutant.play_park);
+    assert (csr_original.scrub_en == csr_mutant.scrub_en);
+    assert (csr_original.scrub_first == csr_mutant.scrub_first);
+    assert (csr_original.scrub_last == csr_mutant.scrub_last);
+    assert (csr_original.inject_arm == csr_mutant.inject_arm);
+    assert (csr_original.inject_word == csr_mutant.inject_word);
+    assert (csr_original.inject_lanes == csr_mutant.inject_lanes);
 
     // bank commands
     assert (bank_original.swap_req == bank_mutant.swap_req);

@@ -14,6 +14,7 @@ module etn_m01_reduce_miter
     input logic [             TAG_W-1:0] leaf_tag,
     input logic [MAX_ENGINES*LEAF_W-1:0] leaves,
     input logic                          leaf_bank,
+    input logic [       MAX_ENGINES-1:0] leaf_fails,
     input logic                          load_we,
     input logic [                   2:0] load_section,
     input logic [                   2:0] load_index,
@@ -43,6 +44,7 @@ module etn_m01_reduce_miter
   assign leaf.tag        = leaf_tag;
   assign leaf.leaves     = leaves[ENGINES*LEAF_W-1:0];
   assign leaf.model_bank = leaf_bank;
+  assign leaf.fails      = leaf_fails[ENGINES-1:0];
   assign load.we         = load_we;
   assign load.section    = img_section_e'(load_section);
   assign load.index      = load_index;
@@ -113,6 +115,7 @@ module etn_m01_reduce_miter
     assert (score_original.valid == score_mutant.valid);
     assert (score_original.tag == score_mutant.tag);
     assert (score_original.scores == score_mutant.scores);
+    assert (score_original.perr == score_mutant.perr);
   end
 
   // ---------------------------------------------------------------------------
@@ -140,7 +143,10 @@ module etn_m01_reduce_miter
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_init
     always_comb begin
-      if (first) assume (u_original.g_class[c].g_used.acc == u_mutant.g_class[c].g_used.acc);
+      if (first) begin
+        assume (u_original.g_class[c].g_used.acc == u_mutant.g_class[c].g_used.acc);
+        assume (u_original.g_class[c].g_used.fail == u_mutant.g_class[c].g_used.fail);
+      end
     end
   end
 
@@ -149,6 +155,7 @@ module etn_m01_reduce_miter
       if (first) begin
         if (k > 0) assume (u_original.pipe_class[k] == u_mutant.pipe_class[k]);
         assume (u_original.sum_delay[k] == u_mutant.sum_delay[k]);
+        assume (u_original.fail_delay[k] == u_mutant.fail_delay[k]);
       end
     end
   end
@@ -185,6 +192,7 @@ module etn_m01_reduce_miter
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_check
     always_comb begin
       assert (u_original.g_class[c].g_used.acc == u_mutant.g_class[c].g_used.acc);
+      assert (u_original.g_class[c].g_used.fail == u_mutant.g_class[c].g_used.fail);
     end
   end
 
@@ -192,6 +200,7 @@ module etn_m01_reduce_miter
     always_comb begin
       assert (u_original.pipe_class[k] == u_mutant.pipe_class[k]);
       assert (u_original.sum_delay[k] == u_mutant.sum_delay[k]);
+      assert (u_original.fail_delay[k] == u_mutant.fail_delay[k]);
     end
   end
 

@@ -21,6 +21,7 @@ module etn_m42_decision_miter
     input logic                                    score_valid,
     input logic       [                 TAG_W-1:0] score_tag,
     input logic       [   MAX_CLASSES*SCORE_W-1:0] scores,
+    input logic       [           MAX_CLASSES-1:0] score_perr,
     input logic                                    meta_valid,
     input logic       [                 TAG_W-1:0] meta_tag,
     input xing_meta_t                              meta_label,
@@ -45,37 +46,42 @@ module etn_m42_decision_miter
   etn_meta_if meta ();
   etn_load_if load_first ();
   etn_load_if load_second ();
-  etn_csr_if csr ();
+  etn_csr_if csr_first ();
+  etn_csr_if csr_second ();
   etn_word_if word_first ();
   etn_word_if word_second ();
 
-  assign score.valid         = score_valid;
-  assign score.tag           = score_tag;
-  assign score.scores        = scores;
-  assign meta.valid          = meta_valid;
-  assign meta.tag            = meta_tag;
-  assign meta.meta           = meta_label;
-  assign load_first.we       = load_we;
-  assign load_first.section  = img_section_e'(load_section);
-  assign load_first.index    = load_index;
-  assign load_first.group    = load_group;
-  assign load_first.row      = load_row;
-  assign load_first.data     = load_data;
-  assign load_first.bank     = bank_first;
-  assign load_second.we      = load_we;
-  assign load_second.section = img_section_e'(load_section);
-  assign load_second.index   = load_index;
-  assign load_second.group   = load_group;
-  assign load_second.row     = load_row;
-  assign load_second.data    = load_data;
+  assign score.valid            = score_valid;
+  assign score.tag              = score_tag;
+  assign score.scores           = scores;
+  assign score.perr             = score_perr;
+  assign meta.valid             = meta_valid;
+  assign meta.tag               = meta_tag;
+  assign meta.meta              = meta_label;
+  assign load_first.we          = load_we;
+  assign load_first.section     = img_section_e'(load_section);
+  assign load_first.index       = load_index;
+  assign load_first.group       = load_group;
+  assign load_first.row         = load_row;
+  assign load_first.data        = load_data;
+  assign load_first.bank        = bank_first;
+  assign load_second.we         = load_we;
+  assign load_second.section    = img_section_e'(load_section);
+  assign load_second.index      = load_index;
+  assign load_second.group      = load_group;
+  assign load_second.row        = load_row;
+  assign load_second.data       = load_data;
 
   // The second copy takes the bank of the first while load.we is high, as
   // the loader miter shows for the two versions of the loader, and a free
   // bank otherwise
-  assign load_second.bank    = load_we ? bank_first : bank_free;
-  assign csr.prescale        = prescale;
-  assign csr.prescale_wr     = prescale_wr;
-  assign csr.model_ok        = model_ok;
+  assign load_second.bank       = load_we ? bank_first : bank_free;
+  assign csr_first.prescale     = prescale;
+  assign csr_first.prescale_wr  = prescale_wr;
+  assign csr_first.model_ok     = model_ok;
+  assign csr_second.prescale    = prescale;
+  assign csr_second.prescale_wr = prescale_wr;
+  assign csr_second.model_ok    = model_ok;
 
   etn_decision #(
       .ENGINES(ENGINES),
@@ -87,7 +93,7 @@ module etn_m42_decision_miter
       .score(score.dst),
       .meta (meta.dst),
       .load (load_first.dst),
-      .csr  (csr.decision),
+      .csr  (csr_first.decision),
       .word (word_first.src)
   );
 
@@ -101,7 +107,7 @@ module etn_m42_decision_miter
       .score(score.dst),
       .meta (meta.dst),
       .load (load_second.dst),
-      .csr  (csr.decision),
+      .csr  (csr_second.decision),
       .word (word_second.src)
   );
 
@@ -117,6 +123,15 @@ module etn_m42_decision_miter
     assert (word_first.valid == word_second.valid);
     assert (word_first.tag == word_second.tag);
     assert (word_first.word == word_second.word);
+    assert (csr_first.perr_valid == csr_second.perr_valid);
+    assert (csr_first.perr_classes == csr_second.perr_classes);
+    assert (csr_first.perr_bank == csr_second.perr_bank);
+    assert (csr_first.perr_scrub == csr_second.perr_scrub);
+    assert (csr_first.perr_step == csr_second.perr_step);
+    assert (csr_first.perr_bx == csr_second.perr_bx);
+    assert (csr_first.perr_orbit == csr_second.perr_orbit);
+    assert (csr_first.pass_done == csr_second.pass_done);
+    assert (csr_first.pass_bank == csr_second.pass_bank);
   end
 
   // ---------------------------------------------------------------------------
@@ -134,7 +149,9 @@ module etn_m42_decision_miter
 
   assign same_state = (same_count == '1) &&
       (u_first.u_word_gate.en_latched == u_second.u_word_gate.en_latched) &&
-      (word_first.word == word_second.word) && (word_first.valid == word_second.valid);
+      (word_first.word == word_second.word) && (word_first.valid == word_second.valid) &&
+      (u_first.perr_valid == u_second.perr_valid) && (u_first.pass_done == u_second.pass_done) &&
+      (u_first.scrub == u_second.scrub) && (u_first.step == u_second.step);
 
   always_comb begin
     if (first) assume (same_state);

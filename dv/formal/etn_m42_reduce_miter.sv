@@ -22,6 +22,7 @@ module etn_m42_reduce_miter
     input logic [             TAG_W-1:0] leaf_tag,
     input logic [MAX_ENGINES*LEAF_W-1:0] leaves,
     input logic                          leaf_bank,
+    input logic [       MAX_ENGINES-1:0] leaf_fails,
     input logic                          load_we,
     input logic [                   2:0] load_section,
     input logic [                   2:0] load_index,
@@ -49,6 +50,7 @@ module etn_m42_reduce_miter
   assign leaf.tag            = leaf_tag;
   assign leaf.leaves         = leaves[ENGINES*LEAF_W-1:0];
   assign leaf.model_bank     = leaf_bank;
+  assign leaf.fails          = leaf_fails[ENGINES-1:0];
   assign load_first.we       = load_we;
   assign load_first.section  = img_section_e'(load_section);
   assign load_first.index    = load_index;
@@ -102,6 +104,7 @@ module etn_m42_reduce_miter
     assert (score_first.valid == score_second.valid);
     assert (score_first.tag == score_second.tag);
     assert (score_first.scores == score_second.scores);
+    assert (score_first.perr == score_second.perr);
   end
 
   // ---------------------------------------------------------------------------
@@ -115,12 +118,14 @@ module etn_m42_reduce_miter
   `M42_PAIR_1R1W(u_first.u_map_ram, u_second.u_map_ram)
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
-    assign same_acc[c] = (u_first.g_class[c].g_used.acc == u_second.g_class[c].g_used.acc);
+    assign same_acc[c] = (u_first.g_class[c].g_used.acc == u_second.g_class[c].g_used.acc) &&
+        (u_first.g_class[c].g_used.fail == u_second.g_class[c].g_used.fail);
   end
 
   for (genvar k = 0; k < Stages; k++) begin : g_stage
     assign same_stage[k] = (u_first.pipe_class[k] == u_second.pipe_class[k]) &&
-        (u_first.sum_delay[k] == u_second.sum_delay[k]);
+        (u_first.sum_delay[k] == u_second.sum_delay[k]) &&
+        (u_first.fail_delay[k] == u_second.fail_delay[k]);
   end
 
   assign same_state = (same_acc == '1) && (same_stage == '1) &&
