@@ -1072,4 +1072,28 @@ uint8_t RefModel::class_bits(const std::array<int32_t, 4>& scores, int bank) con
   return impl_->class_bits(impl_->banks[bank & 1], scores);
 }
 
+ParityState RefModel::parity() const { return ParityState{}; }
+
+bool RefModel::inject_taken() const { return false; }
+
+bool RefModel::scrub_taken() const { return false; }
+
+int RefModel::scrub_bank() const { return -1; }
+
+uint16_t RefModel::read_node(int, int, int, int) const { return 0; }
+
+void RefModel::flip_node(int, int, int, int, int) {}
+
+bool RefModel::bank_in_flight(int) const { return false; }
+
+std::array<int32_t, 4> RefModel::scores(const std::vector<int16_t>& features, int bank, uint8_t* perr) const {
+  if (perr) *perr = 0;
+  return scores(features, bank);
+}
+
+std::array<int32_t, 4> RefModel::scrub_scores(int, uint32_t, uint8_t* perr) const {
+  if (perr) *perr = 0;
+  return {};
+}
+
 }  // namespace etn

@@ -74,11 +74,26 @@ constexpr uint32_t kStatValid0    = 1u << 13;
 constexpr uint32_t kStatValid1    = 1u << 14;
 constexpr uint32_t kStatSwapPend  = 1u << 15;
 constexpr uint32_t kStatSwapCause = 0xFu << 16;
+constexpr uint32_t kStatPerr0     = 1u << 20;
+constexpr uint32_t kStatPerr1     = 1u << 21;
 
 constexpr uint32_t kIrqLoadDone = 1u << 0;
 constexpr uint32_t kIrqLoadErr  = 1u << 1;
 constexpr uint32_t kIrqSwapDone = 1u << 10;
 constexpr uint32_t kIrqSwapErr  = 1u << 11;
+constexpr uint32_t kIrqPerr     = 1u << 12;
+
+constexpr uint32_t kVersionValue = 0x00010002u;
+
+// SCRUB and PARITY_INJECT fields
+constexpr uint32_t kScrubEnable  = 1u << 31;
+constexpr int      kScrubFirst   = 0;   // 12 bits
+constexpr int      kScrubLast    = 16;  // 12 bits
+constexpr uint32_t kInjectArm    = 1u << 31;
+constexpr int      kInjectWord   = 0;   // 16 bits
+constexpr int      kInjectLanes  = 16;  // 8 bits
+constexpr int      kNodeBits     = 14;  // node word with its parity bit
+constexpr int      kNodeParity   = 13;
 
 // event status
 constexpr int kStatusValid    = 0;
@@ -87,6 +102,7 @@ constexpr int kStatusLong     = 2;
 constexpr int kStatusLate     = 3;
 constexpr int kStatusMissing  = 4;
 constexpr int kStatusPlayMiss = 5;
+constexpr int kStatusScrub    = 6;
 
 // trigger word fields
 constexpr int kFieldScore    = 0;
@@ -100,6 +116,7 @@ constexpr int kFieldRun      = 112;
 constexpr int kFieldModel    = 113;
 constexpr int kFieldOrbitErr = 114;
 constexpr int kFieldBank     = 115;
+constexpr int kFieldPerr     = 116;
 constexpr int kFieldSeq      = 120;
 
 // DEPTH + ceil(log2 ENGINES) + 41
@@ -166,6 +183,14 @@ struct LoadRegs {
 // accepted at the AXI4 pins. The playback fields are read at cycle 0 of a
 // crossing only. A crossing with play set ignores the stream for its whole
 // window.
+//
+// scrub and parity_inject are the SCRUB and PARITY_INJECT registers during
+// the cycle. SCRUB is used at cycle 0 of each crossing. PARITY_INJECT is taken
+// by a LOAD in this cycle that is neither ignored nor refused, and the model
+// reports that through inject_taken(), after which the testbench clears ARM
+// in its copy at the end of the cycle. irq_clear holds the IRQ_STATUS bits
+// that a W1C write in this cycle clears (after the strobe rule), which the
+// model needs for the PERR_INFO capture.
 struct CycleIn {
   bool rst_n = false;
   bool orbit = false;
@@ -182,6 +207,9 @@ struct CycleIn {
   uint32_t swap_orbit = 0;
   LoadRegs load_regs;
   uint32_t command = 0;  // kCommandLoad, kCommandAbort, kCommandSwap
+  uint32_t scrub = 0;          // SCRUB: FIRST, LAST, EN
+  uint32_t parity_inject = 0;  // PARITY_INJECT: WORD, LANES, ARM
+  uint32_t irq_clear = 0;      // IRQ_STATUS bits a W1C write clears in this cycle
 
   // loader read beat at the pins
   bool load_beat = false;
@@ -211,6 +239,14 @@ struct Expected {
   int bank = 0;                // model bank of the crossing (BANK)
   bool model_defined = false;  // its bank was valid in cycle 0 (MODEL)
   std::array<int16_t, kMaxFeatures> features{};  // features as evaluated, zero past FEATURES
+  bool scrub = false;          // scrub crossing (STATUS SCRUB, features zero)
+  uint32_t step = 0;           // its step, 0 for other crossings
+  uint8_t perr = 0;            // PERR field, also in word
+  // A node word of its bank was flipped between its cycle 0 and its cycle
+  // T_SCORE. The model evaluates it with the flip made, while the RTL may
+  // have read the word before it, so SCORE, CLASS, TRIG and PERR of this word
+  // (and the later prescale counts, ERR_PARITY and capture) are open.
+  bool parity_unsure = false;
 };
 
 // Totals since the last reset, neither cleared by register writes nor
@@ -227,6 +263,7 @@ struct Counters {
   uint32_t stray_beats = 0;
   uint32_t orbit_errors = 0;
   uint32_t play_missed = 0;  // ERR_PLAY
+  uint32_t parity_failures = 0;  // ERR_PARITY, counted at cycle T_SCORE of the crossing
 };
 
 // Bank and load control as it stands after the last step(), which is what a
@@ -234,9 +271,9 @@ struct Counters {
 // not fixed by the specification at this point, such as BUSY and DRAIN while
 // a failed load drains reads of unknown length, or CAUSE during a load.
 struct Control {
-  uint32_t status = 0;  // MODEL_OK, BUSY, DRAIN, LOAD_WAIT, CAUSE, LOCKED, ACTIVE, VALIDb, SWAP_PEND, SWAP_CAUSE
+  uint32_t status = 0;  // MODEL_OK to SWAP_CAUSE, PERR0, PERR1
   uint32_t known = 0;
-  uint32_t irq_set = 0;     // LOAD_DONE, LOAD_ERR, SWAP_DONE, SWAP_ERR set at the end of the last cycle
+  uint32_t irq_set = 0;     // LOAD_DONE, LOAD_ERR, SWAP_DONE, SWAP_ERR, PERR set at the end of the last cycle
   uint32_t irq_unsure = 0;  // bits that may be set at a cycle the model does not know
 };
 
@@ -251,6 +288,20 @@ struct Milestones {
   uint64_t refusal = UINT64_MAX;      // SWAP refused
   uint64_t cancel = UINT64_MAX;       // swap cancelled by ABORT
   uint64_t load_end = UINT64_MAX;     // last cycle with BUSY set, when known
+};
+
+// Parity and scrub state after the last step(), as a register read accepted
+// in the next cycle returns it
+struct ParityState {
+  uint32_t scrub_step = 0;   // SCRUB_STEP
+  uint32_t scrub_pass = 0;   // SCRUB_PASS
+  uint32_t perr_info = 0;    // PERR_INFO
+  uint32_t perr_orbit = 0;   // PERR_ORBIT
+  bool irq = false;          // PERR bit of IRQ_STATUS, with the W1C writes of CycleIn::irq_clear
+  std::array<bool, 2> sticky{};  // STATUS.PERR0, PERR1
+  bool alternation = false;  // bit of section 13.4, 1 takes S next
+  uint64_t last_failure = UINT64_MAX;  // decision cycle d of the last parity failure
+  uint64_t last_pass = UINT64_MAX;     // cycle T_SCORE + 1 of the last pass counted
 };
 
 // ---------------------------------------------------------------------------
@@ -314,6 +365,24 @@ class RefModel {
   bool abort_acted() const;       // the last cycle's ABORT ended a load or cancelled a swap
   const Milestones& milestones() const;
 
+  // Parity and scrubbing after the last cycle stepped
+  ParityState parity() const;
+  bool inject_taken() const;      // the last cycle's LOAD took PARITY_INJECT
+  bool scrub_taken() const;       // the last cycle was cycle 0 of a scrub crossing
+  int scrub_bank() const;         // its bank, -1 when it was not one
+
+  // Node words of a bank, 14 bits with the parity bit in bit 13, at engine,
+  // level and row r = slot * 2^level + node as in the image. flip_node()
+  // inverts one bit (0 to 13) in the model's copy, as the testbench does in
+  // the RAM between two cycles. It applies to every crossing decided after
+  // it, and a crossing of that bank in flight is marked parity_unsure. A
+  // flip of the bank that a running load writes throws std::logic_error,
+  // because the commit replaces the whole table. Out of range arguments
+  // throw std::out_of_range.
+  uint16_t read_node(int bank, int engine, int level, int row) const;
+  void flip_node(int bank, int engine, int level, int row, int bit);
+  bool bank_in_flight(int bank) const;  // a crossing of the bank is between its cycle 0 and T_SCORE
+
   // Direct evaluation of one event, for tools, on the tables of the last
   // image load_image() accepted or on those of a bank. The vector must hold
   // FEATURES values, otherwise std::invalid_argument is thrown. Classes at or
@@ -322,6 +391,12 @@ class RefModel {
   std::array<int32_t, 4> scores(const std::vector<int16_t>& features, int bank) const;
   uint8_t class_bits(const std::array<int32_t, 4>& scores) const;
   uint8_t class_bits(const std::array<int32_t, 4>& scores, int bank) const;
+
+  // The same on the tables of a bank as they stand, with the PERR classes of
+  // the reads (before the MODEL rule), and the forced path of a scrub
+  // crossing of that step
+  std::array<int32_t, 4> scores(const std::vector<int16_t>& features, int bank, uint8_t* perr) const;
+  std::array<int32_t, 4> scrub_scores(int bank, uint32_t step, uint8_t* perr) const;
 
  private:
   struct Impl;
