@@ -49,6 +49,23 @@ int16_t lane_value(const uint8_t* word, int lane) {
   return static_cast<int16_t>(word[2 * lane] | (word[2 * lane + 1] << 8));
 }
 
+// node word of the tables, bits 12:0 of the field and even parity in bit 13
+uint16_t node_word(uint16_t field) {
+  uint16_t value = field & 0x1FFF;
+  uint16_t parity = 0;
+  for (int bit = 0; bit < kNodeParity; bit++) parity ^= (value >> bit) & 1;
+  return static_cast<uint16_t>(value | (parity << kNodeParity));
+}
+
+bool odd_parity(uint16_t word) {
+  uint32_t value = word & ((1u << kNodeBits) - 1);
+  value ^= value >> 8;
+  value ^= value >> 4;
+  value ^= value >> 2;
+  value ^= value >> 1;
+  return (value & 1) != 0;
+}
+
 }  // namespace
 
 // ---------------------------------------------------------------------------
@@ -138,8 +155,7 @@ void Word::set_field(int lsb, int width, uint64_t value) {
 // ---------------------------------------------------------------------------
 struct Tables {
   std::vector<std::array<int16_t, kCuts>> cuts;  // sorted list per feature
-  std::vector<uint8_t> node_feature;             // [tree][heap index]
-  std::vector<uint8_t> node_cut;
+  std::vector<uint16_t> node_word;               // [tree][heap index], 14 bits
   std::vector<int16_t> leaves;                   // [tree][leaf]
   std::array<int32_t, kMaxClasses> base{};
   std::array<int32_t, kMaxClasses> threshold{};
@@ -161,6 +177,10 @@ struct Crossing {
   int bank = 0;
   bool valid = false;
   uint64_t generation = 0;  // of its bank's tables at cycle 0
+  bool scrub = false;
+  uint32_t step = 0;
+  uint8_t perr = 0;
+  bool parity_unsure = false;
   std::array<int16_t, kMaxFeatures> features{};
   Expected expected;
 };
@@ -250,9 +270,26 @@ struct RefModel::Impl {
   std::array<uint32_t, kMaxClasses> prescale_count{};
   Counters counters;
 
+  // parity and scrubbing
+  std::array<uint32_t, 2> step_count{};
+  std::array<uint32_t, 2> pass_count{};
+  bool alternation = false;
+  bool perr_irq = false;
+  std::array<bool, 2> sticky{};
+  uint32_t perr_info = 0;
+  uint32_t perr_orbit = 0;
+  uint64_t last_failure = UINT64_MAX;
+  uint64_t last_pass = UINT64_MAX;
+  bool inject_taken = false;
+  int scrub_bank = -1;
+
   explicit Impl(const Params& build);
   void reset();
-  std::array<int32_t, kMaxClasses> evaluate(const Tables& tables, const int16_t* features) const;
+  std::array<int32_t, kMaxClasses> evaluate(const Tables& tables, const int16_t* features, bool force = false,
+                                            uint32_t step = 0, uint8_t* perr = nullptr) const;
+  void inject(Tables& tables, uint32_t word, uint32_t lanes) const;
+  std::size_t node_index(int engine, int level, int row) const;
+  void parity_report(const CycleIn& in, const Crossing& crossing, bool irq_start);
   uint8_t class_bits(const Tables& tables, const std::array<int32_t, kMaxClasses>& scores) const;
   int load(const std::vector<uint8_t>& bytes, const LoadRegs& regs);
   void step(const CycleIn& in);
@@ -267,7 +304,7 @@ struct RefModel::Impl {
   void close(uint64_t idle_from, bool drain_known, int cause);
   void drain(int cause, bool known);
   Control control() const;
-  void start_crossing();
+  void start_crossing(const CycleIn& in, const Start& start);
   void flag_orbit_error(Crossing& crossing);
   void end_event(Crossing& window, int status);
   void frame_beat(const CycleIn& in, Crossing& window);
@@ -290,8 +327,7 @@ RefModel::Impl::Impl(const Params& build) : params(build) {
   std::array<int16_t, kCuts> padding;
   padding.fill(32767);
   image.cuts.assign(params.features, padding);
-  image.node_feature.assign(trees * nodes_per_tree, 0);
-  image.node_cut.assign(trees * nodes_per_tree, 0);
+  image.node_word.assign(trees * nodes_per_tree, 0);
   image.leaves.assign(trees * leaves_per_tree, 0);
   banks = {image, image};
 }
@@ -322,12 +358,27 @@ void RefModel::Impl::reset() {
   load_taken = false;
   abort_acted = false;
   milestones = Milestones{};
+
+  step_count = {0, 0};
+  pass_count = {0, 0};
+  alternation = false;
+  perr_irq = false;
+  sticky = {false, false};
+  perr_info = 0;
+  perr_orbit = 0;
+  last_failure = UINT64_MAX;
+  last_pass = UINT64_MAX;
+  inject_taken = false;
+  scrub_bank = -1;
 }
 
 // ---------------------------------------------------------------------------
 // Evaluation
 // ---------------------------------------------------------------------------
-std::array<int32_t, kMaxClasses> RefModel::Impl::evaluate(const Tables& tables, const int16_t* features) const {
+// Every node read is checked, and a failure goes to the class of its slot. A
+// scrub crossing branches by bit l of the step at level l.
+std::array<int32_t, kMaxClasses> RefModel::Impl::evaluate(const Tables& tables, const int16_t* features, bool force,
+                                                          uint32_t step, uint8_t* perr) const {
   // bins above FEATURES stay 0
   std::array<uint8_t, kMaxFeatures> bins{};
   for (int f = 0; f < params.features; f++) {
@@ -339,18 +390,22 @@ std::array<int32_t, kMaxClasses> RefModel::Impl::evaluate(const Tables& tables, 
   for (int c = 0; c < kMaxClasses; c++) score[c] = tables.base[c];
 
   // engines of a slot walk side by side, level by level
+  uint8_t failed = 0;
   for (int slot = 0; slot < kSlots; slot++) {
     const int first = slot * params.engines;
-    const uint8_t* feature = tables.node_feature.data() + first * nodes_per_tree;
-    const uint8_t* cut = tables.node_cut.data() + first * nodes_per_tree;
+    const uint16_t* words = tables.node_word.data() + first * nodes_per_tree;
     std::array<int, 16> node{};
+    bool slot_failed = false;
     for (int level = 0; level < params.depth; level++) {
       const int row = (1 << level) - 1;
       for (int engine = 0; engine < params.engines; engine++) {
-        int heap = engine * nodes_per_tree + row + node[engine];
-        node[engine] = 2 * node[engine] + (bins[feature[heap]] > cut[heap] ? 1 : 0);
+        uint16_t word = words[engine * nodes_per_tree + row + node[engine]];
+        if (odd_parity(word)) slot_failed = true;
+        int branch = force ? static_cast<int>((step >> level) & 1) : (bins[(word >> 7) & 0x3F] > (word & 0x7F) ? 1 : 0);
+        node[engine] = 2 * node[engine] + branch;
       }
     }
+    if (slot_failed && tables.slot_class[slot] < params.classes) failed |= static_cast<uint8_t>(1u << tables.slot_class[slot]);
     int64_t slot_sum = 0;
     for (int engine = 0; engine < params.engines; engine++)
       slot_sum += tables.leaves[(first + engine) * leaves_per_tree + node[engine]];
@@ -360,7 +415,37 @@ std::array<int32_t, kMaxClasses> RefModel::Impl::evaluate(const Tables& tables, 
 
   std::array<int32_t, kMaxClasses> result{};
   for (int c = 0; c < params.classes; c++) result[c] = static_cast<int32_t>(score[c]);
+  if (perr) *perr = failed;
   return result;
+}
+
+std::size_t RefModel::Impl::node_index(int engine, int level, int row) const {
+  int slot = row >> level;
+  int node = row & ((1 << level) - 1);
+  return static_cast<std::size_t>((slot * params.engines + engine) * nodes_per_tree + (1 << level) - 1 + node);
+}
+
+// PARITY_INJECT of a load, on the image word WORD when it is a node row
+void RefModel::Impl::inject(Tables& tables, uint32_t word, uint32_t lanes) const {
+  const uint32_t first_node_row = 3 + static_cast<uint32_t>(beats * kCuts);
+  if (word < first_node_row) return;
+  uint32_t offset = word - first_node_row;
+  int groups = (params.engines + kGroupWidth - 1) / kGroupWidth;
+  for (int level = 0; level < params.depth; level++) {
+    uint32_t rows = static_cast<uint32_t>(kSlots << level);
+    if (offset >= rows * groups) {
+      offset -= rows * groups;
+      continue;
+    }
+    int group = static_cast<int>(offset / rows);
+    int row = static_cast<int>(offset % rows);
+    for (int lane = 0; lane < kGroupWidth; lane++) {
+      int engine = group * kGroupWidth + lane;
+      if (!((lanes >> lane) & 1) || engine >= params.engines) continue;
+      tables.node_word[node_index(engine, level, row)] ^= static_cast<uint16_t>(1u << kNodeParity);
+    }
+    return;
+  }
 }
 
 uint8_t RefModel::Impl::class_bits(const Tables& tables, const std::array<int32_t, kMaxClasses>& scores) const {
@@ -436,8 +521,7 @@ int RefModel::Impl::load(const std::vector<uint8_t>& bytes, const LoadRegs& regs
           if (engine >= params.engines) continue;
           uint16_t value = static_cast<uint16_t>(lane_value(bytes.data() + 16 * row, lane));
           int index = (slot * params.engines + engine) * nodes_per_tree + (1 << level) - 1 + node;
-          next.node_feature[index] = static_cast<uint8_t>((value >> 7) & 0x3F);
-          next.node_cut[index] = static_cast<uint8_t>(value & 0x7F);
+          next.node_word[index] = node_word(value);
         }
       }
     }
@@ -464,7 +548,10 @@ int RefModel::Impl::load(const std::vector<uint8_t>& bytes, const LoadRegs& regs
 // ---------------------------------------------------------------------------
 // Timebase
 // ---------------------------------------------------------------------------
-void RefModel::Impl::start_crossing() {
+// The crossing takes the active bank after a swap or activation in this
+// cycle. A scrub crossing may take the shadow instead (section 13.4), which
+// makes it a reader of that bank for the drain rule.
+void RefModel::Impl::start_crossing(const CycleIn& in, const Start& start) {
   Crossing crossing;
   crossing.seq = seq;
   crossing.start = now;
@@ -472,6 +559,30 @@ void RefModel::Impl::start_crossing() {
   crossing.orbit = orbit;
   crossing.expected.cycle = now + kRelease;
   crossing.expected.seq = seq;
+  crossing.bank = active;
+
+  // window with wrap, stream only
+  uint32_t first = (in.scrub >> kScrubFirst) & 0xFFF;
+  uint32_t last = (in.scrub >> kScrubLast) & 0xFFF;
+  bool inside = first <= last ? (bx >= first && bx <= last) : (bx >= first || bx <= last);
+  if ((in.scrub & kScrubEnable) && inside && !in.play) {
+    int shadow = 1 - active;
+    if (valid[shadow] && start.load == Load::Drain)
+      throw std::logic_error("scrub crossing while a failed load drains reads of unknown length");
+    if (valid[shadow] && !start.busy) {
+      if (alternation) crossing.bank = shadow;
+      alternation = !alternation;
+    }
+    crossing.scrub = true;
+    crossing.step = step_count[crossing.bank];
+    step_count[crossing.bank] = (step_count[crossing.bank] + 1) & ((1u << params.depth) - 1);
+    scrub_bank = crossing.bank;
+  }
+
+  crossing.valid = valid[crossing.bank];
+  crossing.generation = generation[crossing.bank];
+  taken[crossing.bank] = true;
+  last_decide[crossing.bank] = now + t_decide;
   flight.push_back(crossing);
 }
 
@@ -584,17 +695,27 @@ void RefModel::Impl::decide(const CycleIn& in, Crossing& crossing) {
                            std::to_string(crossing.seq));
   const Tables& tables = banks[crossing.bank];
   static const std::array<int16_t, kMaxFeatures> zero_event{};
-  const int16_t* features = crossing.status == kStatusValid ? crossing.features.data() : zero_event.data();
-  std::array<int32_t, kMaxClasses> scores = evaluate(tables, features);
+  const bool evaluated = crossing.status == kStatusValid && !crossing.scrub;
+  const int16_t* features = evaluated ? crossing.features.data() : zero_event.data();
+  uint8_t perr = 0;
+  std::array<int32_t, kMaxClasses> scores = evaluate(tables, features, crossing.scrub, crossing.step, &perr);
   uint8_t classes = class_bits(tables, scores);
   std::copy(features, features + kMaxFeatures, crossing.expected.features.begin());
 
+  // rows of a bank that is not valid are not checked
+  if (!crossing.valid) perr = 0;
+  crossing.perr = perr;
+  if (perr) {
+    counters.parity_failures++;
+    last_failure = now;
+  }
+
   // prescale, old value and count in a write cycle. A PRESCALE of 0 does not
   // advance the count, which is unobservable because any change clears it.
-  bool unmasked = crossing.run && crossing.status == kStatusValid && crossing.valid;
+  bool unmasked = crossing.run && evaluated && crossing.valid;
   uint8_t trigger = 0;
   for (int c = 0; c < params.classes; c++) {
-    if (!unmasked || !((classes >> c) & 1)) continue;
+    if (!unmasked || !((classes >> c) & 1) || ((perr >> c) & 1)) continue;
     uint32_t prescale = in.prescale[c] & 0xFFFF;
     if (prescale == 0) continue;
     if (++prescale_count[c] == prescale) {
@@ -609,15 +730,41 @@ void RefModel::Impl::decide(const CycleIn& in, Crossing& crossing) {
   word.set_field(kFieldTrig, 4, trigger);
   word.set_field(kFieldBx, 12, crossing.bx);
   word.set_field(kFieldOrbit, 16, crossing.orbit & 0xFFFF);
-  word.set_field(kFieldStatus, 3, static_cast<uint64_t>(crossing.status));
+  word.set_field(kFieldStatus, 3, static_cast<uint64_t>(crossing.scrub ? kStatusScrub : crossing.status));
   word.set_field(kFieldPlay, 1, crossing.play);
   word.set_field(kFieldRun, 1, crossing.run);
   word.set_field(kFieldModel, 1, crossing.valid);
   word.set_field(kFieldOrbitErr, 1, crossing.orbit_error);
   word.set_field(kFieldBank, 1, static_cast<uint64_t>(crossing.bank));
+  word.set_field(kFieldPerr, 4, perr);
   word.set_field(kFieldSeq, 8, crossing.seq & 0xFF);
   crossing.expected.bank = crossing.bank;
   crossing.expected.model_defined = crossing.valid;
+  crossing.expected.scrub = crossing.scrub;
+  crossing.expected.step = crossing.scrub ? crossing.step : 0;
+  crossing.expected.perr = perr;
+  crossing.expected.parity_unsure = crossing.parity_unsure;
+}
+
+// End of cycle T_SCORE + 1: IRQ bit, sticky bit and capture of a failure, and
+// the pass count of the last crossing of a pass. The capture is made when
+// the IRQ bit read clear in this cycle or a W1C of it is written in it.
+void RefModel::Impl::parity_report(const CycleIn& in, const Crossing& crossing, bool irq_start) {
+  if (crossing.perr) {
+    raise(now, kIrqPerr);
+    sticky[crossing.bank] = true;
+    if (!irq_start || (in.irq_clear & kIrqPerr)) {
+      perr_info = (crossing.bx & 0xFFF) | (static_cast<uint32_t>(crossing.perr) << 12) |
+                  (static_cast<uint32_t>(crossing.bank) << 16) | (crossing.scrub ? 1u << 17 : 0) |
+                  ((crossing.scrub ? crossing.step : 0) << 24);
+      perr_orbit = crossing.orbit & 0xFFFF;
+    }
+  }
+  const uint32_t pass_mask = (1u << (params.depth - 1)) - 1;
+  if (crossing.scrub && crossing.valid && (crossing.step & pass_mask) == pass_mask) {
+    pass_count[crossing.bank] = (pass_count[crossing.bank] + 1) & 0xFFFF;
+    last_pass = now;
+  }
 }
 
 // ---------------------------------------------------------------------------
@@ -733,7 +880,9 @@ void RefModel::Impl::load_command(const CycleIn& in, const Start& start) {
     return;
   }
 
-  // target and its valid bit, also for invalid parameters
+  // target and its valid bit, also for invalid parameters. PARITY_INJECT is
+  // taken by every load that is not refused, PARAM included.
+  inject_taken = true;
   int target = start.activating ? start.active : 1 - start.active;
   loader.target = target;
   valid[target] = false;
@@ -755,6 +904,8 @@ void RefModel::Impl::load_command(const CycleIn& in, const Start& start) {
   loader.trailer = regs.length / 16 - 1;
   loader.commit_due = false;
   loader.tables = image;
+  if (in.parity_inject & kInjectArm)
+    inject(loader.tables, (in.parity_inject >> kInjectWord) & 0xFFFF, (in.parity_inject >> kInjectLanes) & 0xFF);
   milestones.load_start = start_cycle;
 }
 
@@ -793,6 +944,9 @@ void RefModel::Impl::commit(const CycleIn& in, const Start& start) {
   banks[target] = loader.tables;
   generation[target]++;
   valid[target] = true;
+  step_count[target] = 0;
+  pass_count[target] = 0;
+  sticky[target] = false;
   model_ok = true;
   loader.state = Load::Idle;
   loader.cause = kCauseOk;
@@ -810,7 +964,9 @@ Control RefModel::Impl::control() const {
   Control result;
   uint32_t& status = result.status;
   result.known = kStatModelOk | kStatBusy | kStatDrain | kStatLoadWait | kStatCause | kStatLocked | kStatActive |
-                 kStatValid0 | kStatValid1 | kStatSwapPend | kStatSwapCause;
+                 kStatValid0 | kStatValid1 | kStatSwapPend | kStatSwapCause | kStatPerr0 | kStatPerr1;
+  if (sticky[0]) status |= kStatPerr0;
+  if (sticky[1]) status |= kStatPerr1;
   if (model_ok) status |= kStatModelOk;
   if (locked) status |= kStatLocked;
   if (active) status |= kStatActive;
@@ -860,12 +1016,15 @@ void RefModel::Impl::step(const CycleIn& in) {
   irq_set = 0;
   load_taken = false;
   abort_acted = false;
+  inject_taken = false;
+  scrub_bank = -1;
   if (!in.rst_n) {
     reset();
     now++;
     return;
   }
   const Start start = start_state();
+  const bool perr_irq_start = perr_irq;
 
   // Timebase and later markers. The wrap test uses ORBIT_LEN of the phase-0
   // cycle, and an ORBIT_LEN of 0 wraps every crossing, as 1 does.
@@ -911,14 +1070,8 @@ void RefModel::Impl::step(const CycleIn& in) {
     milestones.activation = now;
   }
   if (new_crossing) {
-    start_crossing();
-    Crossing& crossing = flight.back();
-    crossing.bank = active;
-    crossing.valid = valid[active];
-    crossing.generation = generation[active];
-    taken[active] = true;
-    last_decide[active] = now + t_decide;
-    if (marker_error) flag_orbit_error(crossing);
+    start_crossing(in, start);
+    if (marker_error) flag_orbit_error(flight.back());
   }
 
   // commands; ABORT wins over LOAD and SWAP in one write
@@ -946,9 +1099,13 @@ void RefModel::Impl::step(const CycleIn& in) {
     }
     if (in.tvalid && !window.play) frame_beat(in, window);
     if (phase == kPhases - 1 && !window.play) close_window(window);
-    for (Crossing& crossing : flight)
+    for (Crossing& crossing : flight) {
       if (crossing.start + t_decide == now) decide(in, crossing);
+      if (crossing.start + t_decide + 1 == now) parity_report(in, crossing, perr_irq_start);
+    }
   }
+  if (in.irq_clear & kIrqPerr) perr_irq = false;
+  if (last_failure != UINT64_MAX && last_failure + 1 == now) perr_irq = true;
 
   for (int c = 0; c < kMaxClasses; c++)
     if (in.prescale_write[c]) prescale_count[c] = 0;
@@ -1072,28 +1229,68 @@ uint8_t RefModel::class_bits(const std::array<int32_t, 4>& scores, int bank) con
   return impl_->class_bits(impl_->banks[bank & 1], scores);
 }
 
-ParityState RefModel::parity() const { return ParityState{}; }
-
-bool RefModel::inject_taken() const { return false; }
-
-bool RefModel::scrub_taken() const { return false; }
-
-int RefModel::scrub_bank() const { return -1; }
-
-uint16_t RefModel::read_node(int, int, int, int) const { return 0; }
-
-void RefModel::flip_node(int, int, int, int, int) {}
-
-bool RefModel::bank_in_flight(int) const { return false; }
-
-std::array<int32_t, 4> RefModel::scores(const std::vector<int16_t>& features, int bank, uint8_t* perr) const {
-  if (perr) *perr = 0;
-  return scores(features, bank);
+ParityState RefModel::parity() const {
+  ParityState state;
+  state.scrub_step = impl_->step_count[0] | (impl_->step_count[1] << 8);
+  state.scrub_pass = impl_->pass_count[0] | (impl_->pass_count[1] << 16);
+  state.perr_info = impl_->perr_info;
+  state.perr_orbit = impl_->perr_orbit;
+  state.irq = impl_->perr_irq;
+  state.sticky = impl_->sticky;
+  state.alternation = impl_->alternation;
+  state.last_failure = impl_->last_failure;
+  state.last_pass = impl_->last_pass;
+  return state;
 }
 
-std::array<int32_t, 4> RefModel::scrub_scores(int, uint32_t, uint8_t* perr) const {
-  if (perr) *perr = 0;
-  return {};
+bool RefModel::inject_taken() const { return impl_->inject_taken; }
+
+bool RefModel::scrub_taken() const { return impl_->scrub_bank >= 0; }
+
+int RefModel::scrub_bank() const { return impl_->scrub_bank; }
+
+namespace {
+
+void check_node(const Params& params, int bank, int engine, int level, int row) {
+  if (bank < 0 || bank > 1 || engine < 0 || engine >= params.engines || level < 0 || level >= params.depth || row < 0 ||
+      row >= (kSlots << level))
+    throw std::out_of_range("node outside the tables of this build");
+}
+
+}  // namespace
+
+uint16_t RefModel::read_node(int bank, int engine, int level, int row) const {
+  check_node(impl_->params, bank, engine, level, row);
+  return impl_->banks[bank].node_word[impl_->node_index(engine, level, row)];
+}
+
+void RefModel::flip_node(int bank, int engine, int level, int row, int bit) {
+  check_node(impl_->params, bank, engine, level, row);
+  if (bit < 0 || bit >= kNodeBits) throw std::out_of_range("node word bit outside 0 to 13");
+  if (impl_->loader.state != Load::Idle && impl_->loader.target == bank)
+    throw std::logic_error("node flip in the bank that a running load writes");
+  impl_->banks[bank].node_word[impl_->node_index(engine, level, row)] ^= static_cast<uint16_t>(1u << bit);
+  for (Crossing& crossing : impl_->flight)
+    if (crossing.bank == bank && crossing.start + impl_->t_decide >= impl_->now) crossing.parity_unsure = true;
+}
+
+bool RefModel::bank_in_flight(int bank) const {
+  for (const Crossing& crossing : impl_->flight)
+    if (crossing.bank == bank && crossing.start + impl_->t_decide >= impl_->now) return true;
+  return false;
+}
+
+std::array<int32_t, 4> RefModel::scores(const std::vector<int16_t>& features, int bank, uint8_t* perr) const {
+  if (static_cast<int>(features.size()) != impl_->params.features)
+    throw std::invalid_argument("feature vector length differs from FEATURES");
+  std::array<int16_t, kMaxFeatures> event{};
+  std::copy(features.begin(), features.end(), event.begin());
+  return impl_->evaluate(impl_->banks[bank & 1], event.data(), false, 0, perr);
+}
+
+std::array<int32_t, 4> RefModel::scrub_scores(int bank, uint32_t step, uint8_t* perr) const {
+  static const std::array<int16_t, kMaxFeatures> zero_event{};
+  return impl_->evaluate(impl_->banks[bank & 1], zero_event.data(), true, step, perr);
 }
 
 }  // namespace etn
