@@ -12,6 +12,7 @@
 #include <functional>
 #include <map>
 #include <random>
+#include <set>
 #include <stdexcept>
 #include <string>
 #include <vector>
@@ -2230,6 +2231,833 @@ void test_register_strobes() {
   }
 }
 
+// ---------------------------------------------------------------------------
+// Node parity and scrubbing
+// ---------------------------------------------------------------------------
+// XOR masks of flipped node bits by tree and heap index
+using Flips = std::map<std::pair<int, int>, uint16_t>;
+
+int parity_of(uint32_t value) {
+  int parity = 0;
+  for (; value; value >>= 1) parity ^= static_cast<int>(value & 1);
+  return parity;
+}
+
+uint16_t loaded_word(const Tree& t, int node) {
+  uint16_t value = static_cast<uint16_t>((t.feature[node] << 7) | t.cut[node]);
+  return static_cast<uint16_t>(value | (parity_of(value) << 13));
+}
+
+int bit_reverse(int value, int bits) {
+  int result = 0;
+  for (int i = 0; i < bits; i++) result |= ((value >> i) & 1) << (bits - 1 - i);
+  return result;
+}
+
+struct Walk {
+  std::array<int32_t, 4> scores{};
+  int perr = 0;
+};
+
+// Path of the tables as written, flipped words included; step >= 0 forces
+// the branch of level l to bit l of the step
+Walk reference_walk(const Model& m, const std::vector<int16_t>& x, const Flips& flips, int step = -1) {
+  const Params& p = m.params;
+  Walk walk;
+  std::array<long long, 4> score{};
+  for (int c = 0; c < 4; c++) score[c] = m.base[c];
+  for (int s = 0; s < 10; s++) {
+    long long sum = 0;
+    bool fail = false;
+    for (int e = 0; e < p.engines; e++) {
+      int tree = s * p.engines + e;
+      const Tree& t = m.trees[tree];
+      int j = 0;
+      for (int l = 0; l < p.depth; l++) {
+        int node = (1 << l) - 1 + j;
+        uint16_t word = loaded_word(t, node);
+        auto flip = flips.find({tree, node});
+        if (flip != flips.end()) word ^= flip->second;
+        if (parity_of(word)) fail = true;
+        int feature = (word >> 7) & 0x3F;
+        int cut = word & 0x7F;
+        int branch = step >= 0 ? (step >> l) & 1 : (bin_of(m, feature, x[feature < p.features ? feature : 0]) > cut);
+        j = 2 * j + branch;
+      }
+      sum += t.leaf[j];
+    }
+    long long& target = score[m.slot_class[s]];
+    target = std::min(131071LL, std::max(-131072LL, target + sum));
+    if (fail && m.slot_class[s] < p.classes) walk.perr |= 1 << m.slot_class[s];
+  }
+  for (int c = 0; c < p.classes; c++) walk.scores[c] = static_cast<int32_t>(score[c]);
+  return walk;
+}
+
+int perr_of(const Expected& e) { return static_cast<int>(e.word.field(etn::kFieldPerr, 4)); }
+
+bool same_scores(const Fields& f, const std::array<int32_t, 4>& scores) {
+  for (int c = 0; c < 4; c++)
+    if (f.score[c] != scores[c]) return false;
+  return true;
+}
+
+// BankRig with a stream event in every crossing, features_of() of its number
+struct ParityRig : BankRig {
+  bool stream = false;
+  uint32_t irq_clear = 0;  // W1C bits of the next tick only
+
+  explicit ParityRig(const Params& p, uint32_t orbit_len = 3564) : BankRig(p, orbit_len) {}
+
+  void use_image(int index, const Model& m) {
+    models[index] = m;
+    images[index] = pack(m);
+  }
+  void tick(uint32_t command = 0) {
+    CycleIn in = base;
+    in.command = command;
+    in.irq_clear = irq_clear;
+    irq_clear = 0;
+    if (stream && model.locked()) {
+      uint64_t since = now() - lock_cycle;
+      int phase = static_cast<int>(since % 10);
+      if (phase < beats_of(params)) {
+        std::vector<int16_t> x = Bench::features_of(params, static_cast<int>(since / 10));
+        in.tvalid = true;
+        in.tuser = phase == 0;
+        in.tlast = phase == beats_of(params) - 1;
+        for (int i = 0; i < 8; i++) {
+          uint16_t value = static_cast<uint16_t>(x[8 * phase + i]);
+          in.tdata[2 * i] = static_cast<uint8_t>(value);
+          in.tdata[2 * i + 1] = static_cast<uint8_t>(value >> 8);
+        }
+      }
+    }
+    step(in);
+  }
+  void idle(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; i++) tick();
+  }
+  void run_to(uint64_t cycle) {
+    while (now() < cycle) tick();
+  }
+  uint64_t load(int image, uint32_t extra = 0) {
+    model.load_image(images[image], base.load_regs);
+    uint64_t w = now();
+    tick(kLoad | extra);
+    return w;
+  }
+  void read(uint64_t t) {
+    uint64_t s = model.milestones().load_start;
+    while (now() < t) {
+      CycleIn in = base;
+      if (now() == s + 1) {
+        in.load_beat = true;
+        in.load_word = 0;
+      }
+      step(in);
+    }
+    CycleIn in = base;
+    in.load_beat = true;
+    in.load_word = trailer();
+    step(in);
+  }
+  uint64_t finish(int image) {
+    uint64_t t = std::max(now(), model.milestones().load_start + 1) + 1;
+    int target = model.load_target();
+    read(t);
+    idle(2);
+    if (model.bank_valid(target)) holds[target] = image;
+    return t;
+  }
+  // lock, first load of image 0 into bank 1 and its activation; before()
+  // runs between the commit and the activation, when no crossing reads bank 1
+  void start(int image = 0, const std::function<void()>& before = nullptr) {
+    lock();
+    idle(3);
+    load(image);
+    finish(image);
+    if (before) before();
+    while (model.activating()) tick();
+  }
+  uint64_t activation() const { return model.milestones().activation; }
+  int t_score() const { return etn::t_score(params); }
+  uint64_t next_phase0() const { return phase0_from(now()); }
+};
+
+// Node words after a load carry even parity over 14 bits, and image bits
+// 15:13 of a node field are not written
+void test_parity_words() {
+  Params p{16, 4, 4, 2};
+  ParityRig r(p);
+  Model m = random_model(p, 71);
+  std::vector<uint8_t> image = pack(m);
+  int first_node_row = 3 + beats_of(p) * 127;
+  for (int row = first_node_row; row < first_node_row + 10 * ((1 << p.depth) - 1); row++)
+    for (int lane = 0; lane < 4; lane++) put(image, row, 16 * lane + 13, 3, 7);
+  reseal(image);
+  r.images[0] = image;
+  r.models[0] = m;
+  r.start(0);
+  bool all = true;
+  for (int e = 0; e < p.engines; e++)
+    for (int l = 0; l < p.depth; l++)
+      for (int row = 0; row < (10 << l); row++) {
+        int s = row >> l;
+        int j = row & ((1 << l) - 1);
+        uint16_t want = loaded_word(m.trees[s * p.engines + e], (1 << l) - 1 + j);
+        if (r.model.read_node(1, e, l, row) != want) all = false;
+      }
+  check(all, "node words of bank 1: fields of the image, even parity in bit 13, image bits 15:13 dropped");
+
+  bool threw = false;
+  try {
+    r.model.flip_node(1, p.engines, 0, 0, 0);
+  } catch (const std::out_of_range&) {
+    threw = true;
+  }
+  check(threw, "flip of an engine outside the build throws");
+  threw = false;
+  try {
+    r.model.flip_node(1, 0, 0, 0, 14);
+  } catch (const std::out_of_range&) {
+    threw = true;
+  }
+  check(threw, "flip of bit 14 throws");
+  uint16_t before = r.model.read_node(1, 2, 3, 77);
+  r.model.flip_node(1, 2, 3, 77, 5);
+  check_eq(r.model.read_node(1, 2, 3, 77), before ^ 0x20, "flip inverts the chosen bit of the model's copy");
+}
+
+// A flipped data bit and a flipped parity bit on the path at every level:
+// PERR of the slot's class, scores and class bits along the corrupted path,
+// the PERR class masked from the trigger bits, counters and capture
+void run_flips(bool parity_bit) {
+  Params p{16, 4, 4, 4};
+  std::string name = parity_bit ? "parity bit flip" : "data bit flip";
+  Model m = random_model(p, 321);
+  for (Tree& tree : m.trees)
+    for (int& feature : tree.feature) feature %= p.features;
+  m.threshold = {-131072, -131072, 0, -131072};
+  m.slot_class = {0, 1, 2, 3, 0, 1, 2, 3, 0, 1};
+  ParityRig r(p);
+  r.use_image(0, m);
+  r.base.run = true;
+  r.stream = true;
+  r.lock();
+  r.idle(3);
+  r.load(0);
+  r.finish(0);
+  check(!r.model.bank_in_flight(1), name + ": no crossing reads bank 1 before the activation crossing");
+
+  // one flip per level, on the path of the activation crossing's event, slot = level
+  uint64_t first = r.phase0_from(r.now());
+  int first_seq = static_cast<int>((first - r.lock_cycle) / 10);
+  std::vector<int16_t> x = Bench::features_of(p, first_seq);
+  Flips flips;
+  for (int l = 0; l < p.depth; l++) {
+    int s = l;
+    int e = l % p.engines;
+    Walk clean = reference_walk(m, x, flips);
+    // node of level l on the current (flipped) path of this slot and engine
+    int tree = s * p.engines + e;
+    int j = 0;
+    for (int level = 0; level < l; level++) {
+      int node = (1 << level) - 1 + j;
+      uint16_t word = loaded_word(m.trees[tree], node);
+      auto flip = flips.find({tree, node});
+      if (flip != flips.end()) word ^= flip->second;
+      int feature = (word >> 7) & 0x3F;
+      j = 2 * j + (bin_of(m, feature, x[feature < p.features ? feature : 0]) > (word & 0x7F));
+    }
+    int node = (1 << l) - 1 + j;
+    int bit = 13;
+    if (!parity_bit) {
+      // a data bit that turns the branch, when one does
+      bit = 0;
+      uint16_t word = loaded_word(m.trees[tree], node);
+      for (int b = 12; b >= 0; b--) {
+        uint16_t flipped = word ^ static_cast<uint16_t>(1u << b);
+        int f0 = (word >> 7) & 0x3F, f1 = (flipped >> 7) & 0x3F;
+        int d0 = bin_of(m, f0, x[f0 < p.features ? f0 : 0]) > (word & 0x7F);
+        int d1 = bin_of(m, f1, x[f1 < p.features ? f1 : 0]) > (flipped & 0x7F);
+        if (d0 != d1) {
+          bit = b;
+          break;
+        }
+      }
+    }
+    flips[{tree, node}] ^= static_cast<uint16_t>(1u << bit);
+    r.model.flip_node(1, e, l, s * (1 << l) + j, bit);
+    Walk flipped = reference_walk(m, x, flips);
+    check_eq(flipped.perr & (1 << m.slot_class[s]), 1 << m.slot_class[s],
+             name + " level " + std::to_string(l) + ": slot class in the reference PERR");
+    if (!parity_bit)
+      check(!(clean.scores == flipped.scores), name + " level " + std::to_string(l) + ": flip changes the path");
+    else
+      check(clean.scores == flipped.scores, name + " level " + std::to_string(l) + ": parity flip keeps the scores");
+  }
+
+  // ERR_PARITY after the decision of the last crossing compared
+  r.run_to(first + 10 * 12 + r.t_score() + 1);
+  uint32_t counted = r.model.counters().parity_failures;
+  r.run_to(first + 10 * 12 + 100);
+  check_eq(static_cast<long long>(r.activation()), static_cast<long long>(first), name + ": activation crossing");
+  int compared = 0, failing = 0, exact = 0;
+  std::set<int> seen;
+  uint64_t first_failure = UINT64_MAX;
+  for (const Expected& e : r.words) {
+    if (e.cycle < first + 90 || !e.model_defined) continue;
+    compared++;
+    Fields f = decode(e);
+    std::vector<int16_t> features = Bench::features_of(p, static_cast<int>(e.seq));
+    Walk want = reference_walk(m, features, flips);
+    int classes = reference_class_bits(m, want.scores);
+    bool ok = same_scores(f, want.scores) && f.classes == classes && perr_of(e) == want.perr &&
+              e.perr == want.perr && f.trigger == (classes & ~want.perr & 0xF) && !e.parity_unsure;
+    if (ok) exact++;
+    seen.insert(want.perr);
+    if (want.perr) {
+      failing++;
+      if (first_failure == UINT64_MAX) first_failure = e.cycle - 90;
+    }
+  }
+  check(compared >= 12, name + ": words compared");
+  check_eq(exact, compared, name + ": scores, class bits, PERR and trigger bits of every word");
+  check(seen.size() > 1, name + ": PERR classes differ between paths");
+  check_eq(counted, failing, name + ": ERR_PARITY counts crossings with a failure");
+  check(r.model.parity().sticky[1] && !r.model.parity().sticky[0], name + ": STATUS.PERR1 sticky, PERR0 clear");
+  check(r.bit(etn::kStatPerr1) && !r.bit(etn::kStatPerr0), name + ": STATUS bits 21 and 20");
+  check(r.known() & etn::kStatPerr1, name + ": STATUS.PERR1 known");
+  const Expected* e = r.crossing_at(first_failure);
+  check(e != nullptr, name + ": first failing word");
+  if (e) {
+    uint32_t info = r.model.parity().perr_info;
+    check_eq(info & 0xFFF, decode(*e).bx, name + ": PERR_INFO BX of the first failure");
+    check_eq((info >> 12) & 0xF, perr_of(*e), name + ": PERR_INFO PERR");
+    check_eq((info >> 16) & 1, 1, name + ": PERR_INFO BANK");
+    check_eq(info >> 17, 0, name + ": PERR_INFO SCRUB and STEP clear");
+    check_eq(r.model.parity().perr_orbit, decode(*e).orbit, name + ": PERR_ORBIT");
+  }
+}
+
+void test_parity_flips() {
+  run_flips(false);
+  run_flips(true);
+}
+
+// Failures of a slot whose class is at or above CLASSES are not reported,
+// and a crossing of an invalid bank reports none
+void test_parity_unreported() {
+  Params p{16, 4, 4, 2};
+  Model m = random_model(p, 77);
+  m.slot_class = {0, 1, 3, 0, 1, 0, 1, 0, 1, 0};
+  ParityRig r(p);
+  r.use_image(0, m);
+  r.start(0, [&] {
+    for (int e = 0; e < p.engines; e++) r.model.flip_node(1, e, 0, 2, 13);  // slot 2, level 0
+  });
+  r.run_to(r.now() + 300);
+  int words = 0, clean = 0;
+  for (const Expected& e : r.words)
+    if (e.model_defined && e.bank == 1) {
+      words++;
+      if (perr_of(e) == 0) clean++;
+    }
+  check(words > 10 && clean == words, "failure of a slot of class 3 at CLASSES 2 is not reported");
+  check_eq(r.model.counters().parity_failures, 0, "no ERR_PARITY count for it");
+
+  ParityRig u(p);
+  for (int s = 0; s < 10; s++) u.model.flip_node(0, 0, 0, s, 13);
+  u.base.scrub = etn::kScrubEnable | (4095u << etn::kScrubLast);
+  u.lock();
+  u.run_to(u.now() + 10 * 20 + 100);
+  int reported = 0, scrubbed = 0;
+  for (const Expected& e : u.words) {
+    if (perr_of(e)) reported++;
+    if (e.scrub) scrubbed++;
+  }
+  check(scrubbed >= 16 && reported == 0, "crossings with MODEL clear report no failure, scrub crossings included");
+  check_eq(u.model.counters().parity_failures, 0, "MODEL clear: no ERR_PARITY count");
+  check_eq(u.model.parity().scrub_pass, 0, "MODEL clear: no pass counted");
+  check(u.model.parity().scrub_step != 0, "MODEL clear: the step still advances");
+}
+
+// Scrub crossings of a hand-built model: leaves (s + 1) * 100 + 10 e + j and,
+// in slot 9, -(1000 + j). Level l takes bit l of the step, so the leaf read
+// is the DEPTH-bit reverse J of the step, and score0 = -500 + 6300 + 20 J,
+// score1 = sat(120000 + slots 5 to 8) - 4000 - 4 J = 127071 - 4 J.
+void test_scrub_scores() {
+  Params p{16, 4, 4, 2};
+  Model m = random_model(p, 5);
+  m.slot_class = {0, 0, 0, 0, 0, 1, 1, 1, 1, 1};
+  m.base = {-500, 120000, 0, 0};
+  m.threshold = {5800 + 160, 0, 0, 0};
+  for (int s = 0; s < 10; s++)
+    for (int e = 0; e < p.engines; e++)
+      for (int j = 0; j < 16; j++)
+        m.trees[s * p.engines + e].leaf[j] = s == 9 ? -(1000 + j) : (s + 1) * 100 + 10 * e + j;
+  ParityRig r(p);
+  r.use_image(0, m);
+  r.base.run = true;
+  r.base.prescale = {1, 1, 1, 1};
+  r.start(0);
+  uint32_t steps_before = r.model.parity().scrub_step;
+  check_eq(steps_before, 0, "SCRUB_STEP 0 before any scrub crossing");
+  r.stream = true;
+  uint64_t first = r.next_phase0() + 10;
+  r.run_to(first);
+  etn::Counters before = r.model.counters();
+  r.base.scrub = etn::kScrubEnable | (4095u << etn::kScrubLast);
+  r.tick();
+  check(r.model.scrub_taken() && r.model.scrub_bank() == 1, "cycle 0 of a scrub crossing of bank 1");
+  check_eq(r.model.parity().scrub_step, 1u << 8, "STEP1 advances at the end of cycle 0");
+  r.run_to(first + 10 * 20 + 100);
+
+  int matched = 0;
+  for (int n = 0; n < 20; n++) {
+    const Expected* e = r.crossing_at(first + 10 * n);
+    if (!e) continue;
+    Fields f = decode(*e);
+    int step = n % 16;
+    int leaf = bit_reverse(step, 4);
+    std::array<int32_t, 4> want = {-500 + 6300 + 20 * leaf, 127071 - 4 * leaf, 0, 0};
+    bool fixed = f.status == etn::kStatusScrub && f.trigger == 0 && f.play == 0 && f.model == 1 && f.bank == 1 &&
+                 e->scrub && e->step == static_cast<uint32_t>(step) && perr_of(*e) == 0;
+    bool zero = true;
+    for (int16_t value : e->features) zero = zero && value == 0;
+    if (fixed && zero && same_scores(f, want) && f.classes == ((leaf >= 8 ? 1 : 0) | 2)) matched++;
+  }
+  check_eq(matched, 20, "scrub words: STATUS 6, TRIG 0, scores of leaf bit_reverse(STEP), zero features");
+  etn::Counters after = r.model.counters();
+  check_eq(after.short_events + after.missing_events + after.stray_beats - before.short_events -
+               before.missing_events - before.stray_beats,
+           0, "valid events of scrub crossings count nothing");
+  std::array<int32_t, 4> direct = r.model.scrub_scores(1, 1, nullptr);
+  check(direct[0] == -500 + 6300 + 20 * 8 && direct[1] == 127071 - 32, "scrub_scores() of step 1 reads leaf 8");
+}
+
+// Windows with and without wrap, the enable, a SCRUB change at cycle 0 and
+// a crossing from playback in the window
+void test_scrub_window() {
+  Params p{16, 4, 4, 1};
+  struct Case {
+    uint32_t scrub;
+    std::vector<int> bx;
+  };
+  const std::vector<Case> cases = {
+      {etn::kScrubEnable | 6u | (1u << etn::kScrubLast), {0, 1, 6, 7}},
+      {etn::kScrubEnable | 2u | (4u << etn::kScrubLast), {2, 3, 4}},
+      {etn::kScrubEnable | 5u | (5u << etn::kScrubLast), {5}},
+      {6u | (1u << etn::kScrubLast), {}},
+  };
+  for (const Case& c : cases) {
+    ParityRig r(p, 8);
+    r.start(0);
+    r.base.scrub = c.scrub;
+    uint64_t first = r.next_phase0() + 10;
+    r.run_to(first + 10 * 16 + 100);
+    bool ok = true;
+    int count = 0;
+    for (int n = 0; n < 16; n++) {
+      const Expected* e = r.crossing_at(first + 10 * n);
+      if (!e) {
+        ok = false;
+        continue;
+      }
+      int bx = decode(*e).bx;
+      bool inside = std::find(c.bx.begin(), c.bx.end(), bx) != c.bx.end();
+      if (e->scrub != inside || (decode(*e).status == etn::kStatusScrub) != inside) ok = false;
+      if (e->scrub) count++;
+    }
+    char name[64];
+    std::snprintf(name, sizeof name, "SCRUB 0x%08x: scrub crossings at the window BX", c.scrub);
+    check(ok && count == 2 * static_cast<int>(c.bx.size()), name);
+  }
+
+  // SCRUB at cycle 0 decides, a later write in the window applies to the next
+  ParityRig r(p, 8);
+  r.start(0);
+  uint64_t c0 = r.next_phase0();
+  r.run_to(c0 + 1);
+  r.base.scrub = etn::kScrubEnable | (4095u << etn::kScrubLast);
+  r.run_to(c0 + 10 + 1);
+  r.base.scrub = 0;
+  r.run_to(c0 + 20 + 1);
+  r.run_to(c0 + 200);
+  const Expected* a = r.crossing_at(c0);
+  const Expected* b = r.crossing_at(c0 + 10);
+  const Expected* c = r.crossing_at(c0 + 20);
+  check(a && b && c && !a->scrub && b->scrub && !c->scrub, "SCRUB as it stands in cycle 0 of each crossing");
+
+  // playback in the window: not a scrub crossing and no step advance
+  uint64_t d0 = r.next_phase0();
+  r.base.scrub = etn::kScrubEnable | (4095u << etn::kScrubLast);
+  r.run_to(d0);
+  uint32_t step = r.model.parity().scrub_step;
+  CycleIn in = r.base;
+  set_play(in, p, true, Bench::features_of(p, 1));
+  r.step(in);
+  check(!r.model.scrub_taken() && r.model.parity().scrub_step == step, "playback crossing: no scrub, no step");
+  r.tick();
+  check(r.model.parity().scrub_step == step, "step unchanged in cycle 1");
+  r.run_to(d0 + 10);
+  r.tick();
+  check(r.model.scrub_taken() && r.model.parity().scrub_step == ((step + (1u << 8)) & 0xF00u),
+        "stream again: scrub crossing, step advances");
+  r.run_to(d0 + 200);
+  const Expected* played = r.crossing_at(d0);
+  check(played && !played->scrub && decode(*played).play == 1 && decode(*played).status == 0,
+        "playback word: PLAY set, status valid");
+}
+
+// Alternation between A and S, steps per bank, scores from the bank taken,
+// the LOAD of section 13.6 and the drain rule for scrub crossings of S
+void test_scrub_alternation() {
+  Params p;
+  ParityRig r(p);
+  make_ready(r);
+  int t = r.t_score();
+  r.base.scrub = etn::kScrubEnable | (4095u << etn::kScrubLast);
+  uint64_t first = r.next_phase0();
+  r.run_to(first + 10 * 8);
+  bool alternates = true;
+  for (int n = 0; n < 8; n++) {
+    r.run_to(first + 10 * n + 100);
+    const Expected* e = r.crossing_at(first + 10 * n);
+    if (!e || !e->scrub || e->bank != (n % 2 ? 0 : 1) || e->step != static_cast<uint32_t>(n / 2) ||
+        !e->model_defined)
+      alternates = false;
+    if (!e) continue;
+    Walk want = reference_walk(r.models[r.holds[e->bank]], std::vector<int16_t>(p.features, 0), {},
+                               static_cast<int>(e->step));
+    if (!same_scores(decode(*e), want.scores)) alternates = false;
+  }
+  check(alternates, "scrub crossings alternate A, S with a step per bank, scores from the bank taken");
+
+  // LOAD in cycle 0 of a crossing that takes S
+  uint64_t c = r.next_phase0();
+  if (r.model.parity().alternation == false) c += 10;
+  r.run_to(c);
+  check(r.model.parity().alternation, "alternation bit set before a crossing that takes S");
+  uint32_t steps = r.model.parity().scrub_step;
+  r.load(0);
+  check_eq(r.model.scrub_bank(), 0, "LOAD in cycle 0: the crossing still takes S");
+  check_eq(static_cast<long long>(r.model.milestones().load_start), static_cast<long long>(c + t + 1),
+           "the load into S waits for its cycle T_SCORE");
+  check(r.bit(etn::kStatLoadWait), "LOAD_WAIT while it waits");
+  r.run_to(c + 10 * 4 + 1);
+  check(!r.model.parity().alternation, "bit unchanged while BUSY");
+  check_eq(r.model.parity().scrub_step & 0xFF, (steps & 0xFF) + 1, "STEP0 advanced once");
+  check_eq(r.model.parity().scrub_step >> 8, (steps >> 8) + 4, "STEP1 advanced by the crossings that took A");
+  r.run_to(c + 200);
+  const Expected* e = r.crossing_at(c);
+  check(e && e->bank == 0 && e->model_defined, "its word carries BANK S and MODEL of S in cycle 0");
+
+  // STEP0 and PASS0 restart at the commit into bank 0, STEP1 and PASS1 kept
+  uint64_t t_trailer = r.finish(0);
+  uint32_t after = r.model.parity().scrub_step;
+  check_eq(after & 0xFF, 0, "STEP0 reads 0 from t + 3");
+  check(after >> 8 != 0, "STEP1 kept at the commit into bank 0");
+  (void)t_trailer;
+
+  // LOAD accepted while a scrub crossing of S is in flight
+  ParityRig q(p);
+  make_ready(q);
+  q.base.scrub = etn::kScrubEnable | (4095u << etn::kScrubLast);
+  uint64_t s0 = q.next_phase0() + 10;
+  q.run_to(s0 + 1);
+  q.tick();
+  check_eq(q.model.scrub_bank(), -1, "cycle 1 is no crossing start");
+  uint64_t s_cycle = UINT64_MAX;
+  for (int n = 0; n < 3 && s_cycle == UINT64_MAX; n++) {
+    q.run_to(s0 + 10 * n);
+    q.tick();
+    if (q.model.scrub_bank() == 0) s_cycle = s0 + 10 * n;
+  }
+  check(s_cycle != UINT64_MAX, "a scrub crossing takes S");
+  q.run_to(s_cycle + 5);
+  q.load(1);
+  check_eq(static_cast<long long>(q.model.milestones().load_start), static_cast<long long>(s_cycle + q.t_score() + 1),
+           "LOAD while a scrub crossing of S is in flight waits for its T_SCORE");
+  q.run_to(s_cycle + 10 * 5 + 1);
+  bool to_a = true;
+  for (const Expected& w : q.words)
+    if (w.cycle > s_cycle + 90 && w.bank != 1) to_a = false;
+  q.run_to(s_cycle + 10 * 6 + 90);
+  for (const Expected& w : q.words)
+    if (w.cycle > s_cycle + 90 && w.bank != 1) to_a = false;
+  check(to_a, "later scrub crossings take A while the load runs");
+}
+
+// Passes: PASS_b advances at the end of cycle T_SCORE + 1 of the crossing
+// whose step has its low DEPTH - 1 bits set, and restarts with STEP_b at a
+// commit into b
+void test_scrub_pass() {
+  Params p{16, 4, 4, 1};
+  ParityRig r(p);
+  r.start(0);
+  int t = r.t_score();
+  r.base.scrub = etn::kScrubEnable | (4095u << etn::kScrubLast);
+  uint64_t first = r.next_phase0();
+  r.run_to(first + 10 * 7 + t + 1);
+  check_eq(r.model.parity().scrub_pass, 0, "step 7 crossing: no pass before the end of T_SCORE + 1");
+  r.tick();
+  check_eq(r.model.parity().scrub_pass, 1u << 16, "PASS1 at the end of T_SCORE + 1 of step 7");
+  check_eq(static_cast<long long>(r.model.parity().last_pass), static_cast<long long>(first + 70 + t + 1),
+           "pass cycle");
+  r.run_to(first + 10 * 15 + t + 2);
+  check_eq(r.model.parity().scrub_pass, 2u << 16, "second pass at step 15");
+
+  // RUN clear: the load into bank 0 activates it, the next load targets bank 1
+  r.load(1);
+  r.finish(1);
+  while (r.model.activating()) r.tick();
+  check_eq(r.model.active_bank(), 0, "bank 0 active after the reload with RUN clear");
+  r.load(0);
+  uint64_t t_trailer = std::max(r.now(), r.model.milestones().load_start + 1) + 1;
+  r.read(t_trailer);
+  r.tick();
+  check(r.model.parity().scrub_pass >> 16 == 2 && (r.model.parity().scrub_step >> 8) != 0,
+        "PASS1 and STEP1 held up to the commit");
+  r.tick();
+  check_eq(r.model.parity().scrub_pass >> 16, 0, "PASS1 reads 0 from t + 3");
+  check_eq(r.model.parity().scrub_step >> 8, 0, "STEP1 reads 0 from t + 3");
+}
+
+// IRQ bit, sticky bit, ERR_PARITY and capture timing, and the W1C meeting
+void test_parity_capture() {
+  Params p{16, 4, 4, 2};
+  ParityRig r(p);
+  // slot 0 level 0, read by every crossing
+  r.start(0, [&] {
+    for (int e = 0; e < p.engines; e++) r.model.flip_node(1, e, 0, 0, 13);
+  });
+  int t = r.t_score();
+  uint64_t c0 = r.activation();
+  auto d = [&](int k) { return c0 + 10 * static_cast<uint64_t>(k) + t; };
+  auto bx_of = [&](int k) { return static_cast<uint32_t>((c0 + 10 * k - r.lock_cycle) / 10); };
+  auto captured = [&]() { return r.model.parity().perr_info & 0xFFF; };
+
+  r.run_to(d(0));
+  check_eq(r.model.counters().parity_failures, 0, "no count before d");
+  r.tick();
+  check_eq(r.model.counters().parity_failures, 1, "ERR_PARITY counted in the step of d");
+  check(!r.model.parity().irq && !r.bit(etn::kStatPerr1), "IRQ and sticky not yet set at the end of d");
+  r.tick();
+  check(r.model.parity().irq && (r.irq() & etn::kIrqPerr) && r.bit(etn::kStatPerr1),
+        "IRQ PERR and STATUS.PERR1 set at the end of d + 1");
+  check_eq(captured(), bx_of(0), "first failure captured at d + 1");
+  check_eq(static_cast<long long>(r.model.parity().last_failure), static_cast<long long>(d(0)), "failure cycle");
+  check_eq((r.model.parity().perr_info >> 12) & 0xF, 1, "PERR_INFO PERR class 0");
+
+  r.run_to(d(1) + 2);
+  check_eq(captured(), bx_of(0), "capture held while the IRQ bit is set");
+
+  // W1C in d + 1: the bit stays set and the capture takes the new failure
+  r.run_to(d(2) + 1);
+  r.irq_clear = etn::kIrqPerr;
+  r.tick();
+  check(r.model.parity().irq, "W1C in d + 1 leaves PERR set");
+  check_eq(captured(), bx_of(2), "W1C in d + 1: capture of that failure");
+
+  // W1C in d: the bit reads clear in d + 1, capture
+  r.run_to(d(3));
+  r.irq_clear = etn::kIrqPerr;
+  r.tick();
+  check(!r.model.parity().irq, "W1C in d clears the bit at the end of d");
+  r.tick();
+  check(r.model.parity().irq, "set again at the end of d + 1");
+  check_eq(captured(), bx_of(3), "W1C in d: capture at d + 1");
+
+  // W1C in d + 2: not captured, the bit clear afterwards, the next one captured
+  r.run_to(d(4) + 2);
+  check_eq(captured(), bx_of(3), "failure with the bit set is not captured");
+  r.irq_clear = etn::kIrqPerr;
+  r.tick();
+  check(!r.model.parity().irq, "W1C in d + 2 clears the bit");
+  check_eq(captured(), bx_of(3), "capture held over the W1C");
+  r.run_to(d(5) + 2);
+  check_eq(captured(), bx_of(5), "next failure after the clear is captured");
+  check_eq(r.model.counters().parity_failures, 6, "six crossings counted");
+  check_eq(r.model.parity().perr_orbit, 0, "PERR_ORBIT low orbit bits");
+
+  // reset clears the parity state, not the tables
+  CycleIn in = r.base;
+  in.rst_n = false;
+  r.step(in);
+  etn::ParityState state = r.model.parity();
+  check(state.scrub_step == 0 && state.scrub_pass == 0 && state.perr_info == 0 && state.perr_orbit == 0 && !state.irq &&
+            !state.sticky[0] && !state.sticky[1] && !state.alternation,
+        "reset clears steps, passes, capture, IRQ, sticky bits and the alternation");
+  check_eq(r.model.counters().parity_failures, 0, "reset clears ERR_PARITY");
+  check_eq(r.status() & (etn::kStatPerr0 | etn::kStatPerr1), 0, "STATUS.PERRb after reset");
+  check_eq(parity_of(r.model.read_node(1, 0, 0, 0)), 1, "flipped word kept over reset");
+}
+
+// STATUS.PERRb is cleared by the commit into bank b, not by its LOAD
+void test_parity_sticky() {
+  Params p{16, 4, 4, 2};
+  ParityRig r(p);
+  r.start(0, [&] {
+    for (int e = 0; e < p.engines; e++) r.model.flip_node(1, e, 0, 0, 13);
+  });
+  r.idle(r.t_score() + 2);
+  check(r.bit(etn::kStatPerr1), "PERR1 set by the failures of bank 1");
+  r.load(1);
+  r.finish(1);
+  while (r.model.activating()) r.tick();
+  check(r.model.active_bank() == 0 && r.bit(etn::kStatPerr1) && !r.bit(etn::kStatPerr0),
+        "commit into bank 0 leaves PERR1");
+  r.load(0);
+  check_eq(r.model.load_target(), 1, "reload targets bank 1");
+  check(r.bit(etn::kStatPerr1), "PERR1 kept after the LOAD is accepted");
+  uint64_t t = std::max(r.now(), r.model.milestones().load_start + 1) + 1;
+  r.read(t);
+  r.tick();
+  check(r.bit(etn::kStatPerr1), "PERR1 kept in t + 1");
+  r.tick();
+  check(!r.bit(etn::kStatPerr1) && !r.model.parity().sticky[1], "PERR1 clear from t + 3");
+  check_eq(parity_of(r.model.read_node(1, 0, 0, 0)), 0, "the commit rewrites the flipped word");
+}
+
+// A flip while a crossing of the bank is in flight leaves that word open
+void test_parity_unsure() {
+  Params p{16, 4, 4, 2};
+  ParityRig r(p);
+  r.start(0);
+  uint64_t c0 = r.next_phase0();
+  r.run_to(c0 + 25);
+  check(r.model.bank_in_flight(1), "bank 1 read by crossings in flight");
+  r.model.flip_node(1, 0, 0, 0, 13);
+  r.run_to(c0 + 10 * 12 + 90);
+  bool ok = true;
+  for (const Expected& e : r.words) {
+    if (e.cycle < c0 + 90) continue;
+    uint64_t start = e.cycle - 90;
+    bool in_flight = start <= c0 + 20 && start + r.t_score() >= c0 + 25;
+    if (e.parity_unsure != in_flight) ok = false;
+    if (!in_flight && start > c0 + 20 && perr_of(e) != 1) ok = false;
+  }
+  check(ok, "parity_unsure exactly on the crossings in flight at the flip, failures after it");
+}
+
+// PARITY_INJECT taken by a LOAD that is neither ignored nor refused
+void test_parity_inject() {
+  Params p{16, 4, 4, 2};
+  ParityRig r(p);
+  Model m = random_model(p, 99);
+  m.slot_class = {0, 0, 1, 1, 0, 1, 0, 1, 0, 1};
+  r.use_image(0, m);
+  r.lock();
+  r.idle(3);
+  const int first_node_row = 3 + beats_of(p) * 127;
+  const int level1_row = first_node_row + 10;  // level 1, group 0
+  uint32_t word = static_cast<uint32_t>(level1_row + 5);  // slot 2, node 1
+  r.base.parity_inject = etn::kInjectArm | word | (0x8Au << etn::kInjectLanes);
+  r.load(0);
+  check(r.model.inject_taken(), "LOAD takes PARITY_INJECT");
+  r.base.parity_inject &= ~etn::kInjectArm;
+  r.model.load_image(r.images[0], r.base.load_regs);
+  r.tick(kLoad);
+  check(!r.model.inject_taken(), "ignored LOAD does not take it");
+  r.finish(0);
+  while (r.model.activating()) r.tick();
+  bool ok = true;
+  for (int e = 0; e < p.engines; e++)
+    for (int l = 0; l < p.depth; l++)
+      for (int row = 0; row < (10 << l); row++) {
+        bool injected = l == 1 && row == 5 && (e == 1 || e == 3);
+        if (parity_of(r.model.read_node(1, e, l, row)) != (injected ? 1 : 0)) ok = false;
+      }
+  check(ok, "parity inverted for lanes 1 and 3 of the injected row only, lane 7 past ENGINES ignored");
+
+  // scrub crossings read it where step bit 0 is 1, class of slot 2
+  // the capture is cleared once the crossings before the window are decided
+  r.base.scrub = etn::kScrubEnable | (4095u << etn::kScrubLast);
+  uint64_t first = r.next_phase0();
+  r.run_to(first + r.t_score());
+  r.irq_clear = etn::kIrqPerr;
+  r.run_to(first + 10 * 16 + 100);
+  Flips flips;
+  flips[{2 * p.engines + 1, 2}] = 1u << 13;
+  flips[{2 * p.engines + 3, 2}] = 1u << 13;
+  int exact = 0;
+  for (int n = 0; n < 16; n++) {
+    const Expected* e = r.crossing_at(first + 10 * n);
+    if (!e) continue;
+    Walk want = reference_walk(m, std::vector<int16_t>(p.features, 0), flips, static_cast<int>(e->step));
+    int expected_perr = (e->step & 1) ? 2 : 0;
+    if (e->scrub && perr_of(*e) == want.perr && want.perr == expected_perr &&
+        e->step == static_cast<uint32_t>(n % 16))
+      exact++;
+  }
+  check_eq(exact, 16, "scrub crossings fail exactly at the steps that read the injected row");
+  check_eq((r.model.parity().perr_info >> 17) & 1, 1, "capture of a scrub crossing has SCRUB set");
+  check_eq(r.model.parity().perr_info >> 24, 1, "and its step");
+
+  // a WORD that is no node row injects nothing, PARAM loads take it, ABORT
+  // with LOAD and a refused LOAD do not
+  ParityRig q(p);
+  make_ready(q);
+  q.base.parity_inject = etn::kInjectArm | 1u | (0xFFu << etn::kInjectLanes);
+  q.base.run = false;
+  q.load(0);
+  check(q.model.inject_taken(), "LOAD with a WORD outside the node rows takes it");
+  q.finish(0);
+  bool clean = true;
+  int target = q.model.load_target();
+  for (int e = 0; e < p.engines; e++)
+    for (int l = 0; l < p.depth; l++)
+      for (int row = 0; row < (10 << l); row++)
+        if (parity_of(q.model.read_node(target, e, l, row))) clean = false;
+  check(clean, "WORD 1 injects nothing");
+  q.tick(kLoad | kAbort);
+  check(!q.model.inject_taken(), "LOAD with ABORT does not take it");
+  q.idle(20);
+  etn::LoadRegs good = q.base.load_regs;
+  q.base.load_regs.length = 8;
+  q.tick(kLoad);
+  check(q.model.inject_taken() && q.model.load_cause() == etn::kCauseParam, "PARAM load takes it");
+  q.base.load_regs = good;
+  q.idle(5);
+}
+
+// Refused LOAD leaves ARM with the testbench
+void test_parity_inject_refused() {
+  Params p;
+  ParityRig r(p);
+  make_ready(r);
+  swap_next(r);
+  check(r.model.swap_pending(), "swap pending");
+  r.base.parity_inject = etn::kInjectArm | 300u | (1u << etn::kInjectLanes);
+  r.model.load_image(r.images[0], r.base.load_regs);
+  r.tick(kLoad);
+  check(r.model.load_taken() && !r.model.inject_taken(), "LOAD refused by a pending swap does not take it");
+
+  // BUSY of a refused LOAD, written in the cycle before a crossing that
+  // would take S, keeps that crossing on A with the bit unchanged
+  r.base.parity_inject = 0;
+  r.base.scrub = etn::kScrubEnable | (4095u << etn::kScrubLast);
+  r.idle(10);
+  uint64_t c = r.phase0_from(r.now());
+  if (!r.model.parity().alternation) c += 10;
+  r.run_to(c);
+  r.tick();
+  check(r.model.scrub_bank() == 0 && !r.model.parity().alternation, "scrub crossing takes S when the bit is 1");
+  r.run_to(c + 10);
+  r.tick();
+  check_eq(r.model.scrub_bank(), 1, "and A when it is 0");
+  r.run_to(c + 19);
+  r.tick(kLoad);
+  check(r.bit(etn::kStatBusy) && r.model.bank_valid(0), "refused LOAD: BUSY with S still valid");
+  r.tick();
+  check(r.model.scrub_bank() == 1 && r.model.parity().alternation, "BUSY at the start of cycle 0: A, bit unchanged");
+  r.idle(9);
+  r.tick();
+  check(r.model.scrub_bank() == 0 && !r.model.parity().alternation, "BUSY clear again: S, bit toggles");
+}
+
 }  // namespace
 
 int main() {
@@ -2262,6 +3090,18 @@ int main() {
   test_play_park();
   test_throughput();
   test_register_strobes();
+  test_parity_words();
+  test_parity_flips();
+  test_parity_unreported();
+  test_scrub_scores();
+  test_scrub_window();
+  test_scrub_alternation();
+  test_scrub_pass();
+  test_parity_capture();
+  test_parity_sticky();
+  test_parity_unsure();
+  test_parity_inject();
+  test_parity_inject_refused();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
