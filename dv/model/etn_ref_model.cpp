@@ -401,11 +401,13 @@ std::array<int32_t, kMaxClasses> RefModel::Impl::evaluate(const Tables& tables, 
       for (int engine = 0; engine < params.engines; engine++) {
         uint16_t word = words[engine * nodes_per_tree + row + node[engine]];
         if (odd_parity(word)) slot_failed = true;
-        int branch = force ? static_cast<int>((step >> level) & 1) : (bins[(word >> 7) & 0x3F] > (word & 0x7F) ? 1 : 0);
+        int branch = force ? static_cast<int>((step >> level) & 1)
+                           : (bins[(word >> 7) & 0x3F] > (word & 0x7F) ? 1 : 0);
         node[engine] = 2 * node[engine] + branch;
       }
     }
-    if (slot_failed && tables.slot_class[slot] < params.classes) failed |= static_cast<uint8_t>(1u << tables.slot_class[slot]);
+    if (slot_failed && tables.slot_class[slot] < params.classes)
+      failed |= static_cast<uint8_t>(1u << tables.slot_class[slot]);
     int64_t slot_sum = 0;
     for (int engine = 0; engine < params.engines; engine++)
       slot_sum += tables.leaves[(first + engine) * leaves_per_tree + node[engine]];

@@ -2790,6 +2790,37 @@ void test_scrub_alternation() {
   check(to_a, "later scrub crossings take A while the load runs");
 }
 
+// A swap at the boundary of BX 0 inside a window that wraps: the BX 0
+// crossing is a scrub crossing of the banks after the swap
+void test_scrub_swap() {
+  std::set<bool> bits;
+  for (int parity : {0, 1}) {
+    ParityRig r(Params{16, 4, 4, 2}, 8);
+    make_ready(r);
+    r.base.scrub = etn::kScrubEnable | 6u | (1u << etn::kScrubLast);
+    uint64_t b = swap_next(r);
+    // the BX 7 crossing outside scrubbing in the second run, so the bit differs
+    r.run_to(b - 10);
+    if (parity) {
+      r.base.scrub = 0;
+      r.tick();
+      r.base.scrub = etn::kScrubEnable | 6u | (1u << etn::kScrubLast);
+    }
+    r.run_to(b);
+    bool bit = r.model.parity().alternation;
+    bits.insert(bit);
+    r.tick();
+    int want = bit ? 1 : 0;  // S after the swap is bank 1
+    std::string name = "swap at BX 0 in a wrapping window, bit " + std::to_string(bit);
+    check(r.model.active_bank() == 0, name + ": bank 0 active after the swap");
+    check_eq(r.model.scrub_bank(), want, name + ": scrub crossing of the new A or S");
+    r.run_to(b + 100);
+    const Expected* e = r.crossing_at(b);
+    check(e && e->scrub && decode(*e).bx == 0 && e->bank == want, name + ": its word");
+  }
+  check_eq(bits.size(), 2, "swap at BX 0: both values of the alternation bit");
+}
+
 // Passes: PASS_b advances at the end of cycle T_SCORE + 1 of the crossing
 // whose step has its low DEPTH - 1 bits set, and restarts with STEP_b at a
 // commit into b
@@ -3096,6 +3127,7 @@ int main() {
   test_scrub_scores();
   test_scrub_window();
   test_scrub_alternation();
+  test_scrub_swap();
   test_scrub_pass();
   test_parity_capture();
   test_parity_sticky();
