@@ -60,7 +60,7 @@ constexpr uint64_t kLoadLimit     = 400000;
 constexpr uint64_t kAccessLimit   = 2000;
 constexpr int      kTailCrossings = 14;
 constexpr int      kPhases        = 10;
-constexpr int      kCounters      = 8;
+constexpr int      kCounters      = 9;
 constexpr uint32_t kCounterMax    = 65535;
 constexpr int      kCommitIrq     = 3;  // trailer beat to MODEL_OK, CAUSE and LOAD_DONE read, and irq
 constexpr uint64_t kWriteDelay    = 1;  // AW and W handshake to the write cycle
@@ -78,7 +78,9 @@ struct RunAbort : std::runtime_error {
 // =============================================================================
 // Register map
 // =============================================================================
-enum class Kind { Const, Rw, Status, Crc, Bx, OrbitCount, Counter, IrqStatus, RateSeq, RateCount, Zero, SpyFrame, SpySkipped };
+enum class Kind {
+  Const, Rw, Status, Crc, Bx, OrbitCount, Counter, IrqStatus, RateSeq, RateCount, Zero, SpyFrame, SpySkipped, Parity
+};
 
 struct RegInfo {
   uint32_t offset;
@@ -86,8 +88,18 @@ struct RegInfo {
   Kind kind;
   uint32_t reset;
   uint32_t mask;  // writable bits of RW registers
-  int index;      // counter number
+  int index;      // counter number, or the field of ParityState
 };
+
+// Parity registers read from the model's ParityState
+constexpr int kScrubStepReg = 0;
+constexpr int kScrubPassReg = 1;
+constexpr int kPerrInfoReg  = 2;
+constexpr int kPerrOrbitReg = 3;
+constexpr int kParityCounter = 8;
+constexpr uint32_t kScrubRw  = ETN_SCRUB_EN | ETN_SCRUB_WINDOW(0xFFFu, 0xFFFu);
+constexpr uint32_t kInjectRw = ETN_INJECT_ARM | ETN_INJECT(0xFFFFu, 0xFFu);
+constexpr uint32_t kIrqAll   = (1u << 13) - 1;
 
 const uint32_t kBuildValue = ETN_FEATURES | (ETN_ENGINES << 8) | (ETN_DEPTH << 16) | (ETN_CLASSES << 24);
 const uint32_t kCtrlRw = ETN_CTRL_RUN | ETN_CTRL_SPY_EN | ETN_CTRL_SPY_SCORE | ETN_CTRL_SPY_PARK | ETN_CTRL_PLAY_EN |
@@ -127,7 +139,7 @@ const RegInfo kRegs[] = {
     {ETN_ERR_ORBIT,     "ERR_ORBIT",     Kind::Counter,    0,                     0,           6},
     {ETN_ERR_PLAY,      "ERR_PLAY",      Kind::Counter,    0,                     0,           7},
     {ETN_IRQ_STATUS,    "IRQ_STATUS",    Kind::IrqStatus,  0,                     0,           0},
-    {ETN_IRQ_ENABLE,    "IRQ_ENABLE",    Kind::Rw,         0,                     0xFFFu,      0},
+    {ETN_IRQ_ENABLE,    "IRQ_ENABLE",    Kind::Rw,         0,                     kIrqAll,     0},
     {ETN_SPY_BASE,      "SPY_BASE",      Kind::Rw,         0,                     0xFFFFFFFFu, 0},
     {ETN_SPY_STRIDE,    "SPY_STRIDE",    Kind::Rw,         0,                     0xFFFFFFFFu, 0},
     {ETN_SPY_LINES,     "SPY_LINES",     Kind::Rw,         0,                     0xFFFFu,     0},
@@ -142,6 +154,13 @@ const RegInfo kRegs[] = {
     {ETN_PLAY_FRAMES,   "PLAY_FRAMES",   Kind::Rw,         0,                     0x3Fu,       0},
     {ETN_PLAY_PARK,     "PLAY_PARK",     Kind::Rw,         0,                     0x1Fu,       0},
     {ETN_PLAY_FRAME,    "PLAY_FRAME",    Kind::Zero,       0,                     0,           0},
+    {ETN_SCRUB,         "SCRUB",         Kind::Rw,         0,                     kScrubRw,    0},
+    {ETN_SCRUB_STEP,    "SCRUB_STEP",    Kind::Parity,     0,                     0,           kScrubStepReg},
+    {ETN_SCRUB_PASS,    "SCRUB_PASS",    Kind::Parity,     0,                     0,           kScrubPassReg},
+    {ETN_ERR_PARITY,    "ERR_PARITY",    Kind::Counter,    0,                     0,           kParityCounter},
+    {ETN_PERR_INFO,     "PERR_INFO",     Kind::Parity,     0,                     0,           kPerrInfoReg},
+    {ETN_PERR_ORBIT,    "PERR_ORBIT",    Kind::Parity,     0,                     0,           kPerrOrbitReg},
+    {ETN_PARITY_INJECT, "PARITY_INJECT", Kind::Rw,         0,                     kInjectRw,   0},
 };
 
 const uint32_t kUnmapped[] = {0x00C, 0x018, 0x01C, 0x038, 0x03C, 0x04C, 0x068, 0x06C,
@@ -165,7 +184,7 @@ inline etn::RegBits reg_bits(const RegInfo& info) {
       break;
     case Kind::IrqStatus:
       bits.kind = etn::RegKind::W1c;
-      bits.fields = (1u << 12) - 1;
+      bits.fields = kIrqAll;
       break;
     case Kind::Counter:
     case Kind::SpySkipped:
@@ -199,6 +218,7 @@ inline uint32_t counter_total(const etn::Counters& counters, int index) {
     case 5: return counters.stray_beats;
     case 6: return counters.orbit_errors;
     case 7: return counters.play_missed;
+    case kParityCounter: return counters.parity_failures;
     default: return 0;
   }
 }
@@ -337,11 +357,12 @@ struct ErrorHistory {
 // =============================================================================
 // Load and swap interrupt bits
 // =============================================================================
-// LOAD_DONE, LOAD_ERR, SWAP_DONE and SWAP_ERR as the model sets them at the
-// end of a cycle and W1C writes clear them. A bit the model may set at a
+// LOAD_DONE, LOAD_ERR, SWAP_DONE, SWAP_ERR and PERR as the model sets them at
+// the end of a cycle and W1C writes clear them. A bit the model may set at a
 // cycle it does not know, at the end of a failed load's drain, stays
 // unchecked until its next clear after that.
-constexpr uint32_t kIrqBankBits = ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR | ETN_IRQ_SWAP_DONE | ETN_IRQ_SWAP_ERR;
+constexpr uint32_t kIrqBankBits = ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR | ETN_IRQ_SWAP_DONE | ETN_IRQ_SWAP_ERR |
+                                 ETN_IRQ_PERR;
 
 struct ControlIrq {
   uint32_t value = 0;
@@ -656,8 +677,8 @@ class Bench {
   uint64_t irq_faults_ = 0;
   uint64_t irq_next_ = 0;
   ReadHandle irq_read_;
-  std::array<uint64_t, 12> irq_cleared_{};
-  std::array<uint64_t, 12> irq_seen_{};
+  std::array<uint64_t, 13> irq_cleared_{};
+  std::array<uint64_t, 13> irq_seen_{};
 
   // spy state
   struct SpyWindow {
@@ -782,6 +803,14 @@ class Bench {
   uint64_t play_reads_unsure_ = 0;
   uint64_t play_enable_cycle_ = 0;
   int play_loader_max_ = 0;  // loader reads outstanding after an AR beside playback
+
+  // parity scrubbing (parity_tests.cpp). flip_node() inverts one bit of a
+  // node word in the RAM and in the model between two cycles.
+  void add_parity_tests(std::map<std::string, void (Bench::*)()>& tests);
+  void test_parity();
+  void flip_node(int bank, int engine, int level, int row, int bit);
+  uint32_t inject_value_ = 0;             // PARITY_INJECT as the last LOAD that took it saw it
+  uint64_t inject_cycle_ = UINT64_MAX;   // write cycle of that LOAD
 
   // runs for coverage holes (cover_tests.cpp)
   void add_cover_tests(std::map<std::string, void (Bench::*)()>& tests);

@@ -8,8 +8,11 @@
 
 namespace {
 
-constexpr uint64_t kRelease = 90;
-constexpr uint64_t kPhases  = 10;
+constexpr uint64_t kRelease  = 90;
+constexpr uint64_t kPhases   = 10;
+constexpr int      kTrigLsb  = 76;
+constexpr int      kModelBit = 113;
+constexpr int      kPerrLsb  = 116;
 
 struct Field {
   const char* name;
@@ -17,16 +20,18 @@ struct Field {
   int width;
   bool is_signed;
   bool model_only;  // defined only while MODEL is set
+  bool read_path;   // open while a node flip of the bank was in flight
 };
 
-// Bits 116 to 119 must read zero, so they are compared as one field
 const Field kFields[] = {
-    {"SCORE0", 0, 18, true, true},    {"SCORE1", 18, 18, true, true}, {"SCORE2", 36, 18, true, true},
-    {"SCORE3", 54, 18, true, true},   {"CLASS", 72, 4, false, true},  {"TRIG", 76, 4, false, false},
-    {"BX", 80, 12, false, false},     {"ORBIT", 92, 16, false, false}, {"STATUS", 108, 3, false, false},
-    {"PLAY", 111, 1, false, false},   {"RUN", 112, 1, false, false},  {"MODEL", 113, 1, false, false},
-    {"OERR", 114, 1, false, false},   {"BANK", 115, 1, false, false}, {"ZERO", 116, 4, false, false},
-    {"SEQ", 120, 8, false, false},
+    {"SCORE0", 0, 18, true, true, true},     {"SCORE1", 18, 18, true, true, true},
+    {"SCORE2", 36, 18, true, true, true},    {"SCORE3", 54, 18, true, true, true},
+    {"CLASS", 72, 4, false, true, true},     {"TRIG", 76, 4, false, false, true},
+    {"BX", 80, 12, false, false, false},     {"ORBIT", 92, 16, false, false, false},
+    {"STATUS", 108, 3, false, false, false}, {"PLAY", 111, 1, false, false, false},
+    {"RUN", 112, 1, false, false, false},    {"MODEL", 113, 1, false, false, false},
+    {"OERR", 114, 1, false, false, false},   {"BANK", 115, 1, false, false, false},
+    {"PERR", 116, 4, false, false, true},    {"SEQ", 120, 8, false, false, false},
 };
 
 std::string text_of(uint64_t value, const Field& field) {
@@ -38,6 +43,12 @@ std::string text_of(uint64_t value, const Field& field) {
   } else {
     std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
   }
+  return text;
+}
+
+std::string hex_digit(uint64_t value) {
+  char text[20];
+  std::snprintf(text, sizeof text, "%llx", static_cast<unsigned long long>(value));
   return text;
 }
 
@@ -73,6 +84,9 @@ void Checker::step(uint64_t cycle, bool trig_valid, const Bytes& word, etn::RefM
   int64_t grid_crossing = grid ? static_cast<int64_t>((cycle - lock_cycle_ - kRelease) / kPhases) : -1;
   if (trig_valid) {
     ++words_;
+    seen_valid_ = true;
+    seen_cycle_ = cycle;
+    seen_word_ = word;
     if (locked_ && cycle >= lock_cycle_ + kRelease) {
       uint64_t since = cycle - lock_cycle_;
       uint64_t latency = since - ((since - kRelease) / kPhases) * kPhases;
@@ -87,6 +101,14 @@ void Checker::step(uint64_t cycle, bool trig_valid, const Bytes& word, etn::RefM
     uint64_t seq = field(word, 120, 8);
     if (seq != (static_cast<uint64_t>(grid_crossing) & 0xFF))
       miss(cycle, grid_crossing, "SEQ", std::to_string(grid_crossing & 0xFF), std::to_string(seq));
+    // PERR rules that hold whatever the model says
+    uint64_t perr = field(word, kPerrLsb, 4);
+    if (perr && !parity_faults_)
+      miss(cycle, grid_crossing, "PERR", "0 (no node flip or injection in this run)", "0x" + hex_digit(perr));
+    if (perr && !field(word, kModelBit, 1))
+      miss(cycle, grid_crossing, "PERR", "0 (MODEL clear)", "0x" + hex_digit(perr));
+    if (perr & field(word, kTrigLsb, 4))
+      miss(cycle, grid_crossing, "TRIG", "clear in every PERR class", "0x" + hex_digit(field(word, kTrigLsb, 4)));
     if (capture_ && static_cast<uint64_t>(grid_crossing) < capture_limit_) {
       if (observed_.size() <= static_cast<size_t>(grid_crossing)) observed_.resize(static_cast<size_t>(grid_crossing) + 1);
       observed_[static_cast<size_t>(grid_crossing)] = {true, word};
@@ -131,9 +153,11 @@ void Checker::step(uint64_t cycle, bool trig_valid, const Bytes& word, etn::RefM
 
   ++checked_;
   if (expected.model_defined) ++bank_words_[expected.bank & 1];
+  if (expected.parity_unsure) ++unsure_;
   Bytes want = expected.word.bytes;
   for (const Field& item : kFields) {
     if (item.model_only && !expected.model_defined) continue;
+    if (item.read_path && expected.parity_unsure) continue;
     uint64_t a = field(want, item.lsb, item.width);
     uint64_t b = field(word, item.lsb, item.width);
     if (a != b) miss(cycle, static_cast<int64_t>(expected.seq), item.name, text_of(a, item), text_of(b, item));

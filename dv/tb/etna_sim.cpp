@@ -197,8 +197,12 @@ void Bench::tick() {
   in.prescale_write = prescale_write_;
   in.swap_orbit = rw_[ETN_SWAP_ORBIT];
   in.load_regs = {rw_[ETN_MODEL_BASE], rw_[ETN_MODEL_LEN], rw_[ETN_MODEL_LINE], rw_[ETN_MODEL_STRIDE]};
-  for (const AxilWrite& write : acting_)
+  in.scrub = rw_[ETN_SCRUB];
+  in.parity_inject = rw_[ETN_PARITY_INJECT];
+  for (const AxilWrite& write : acting_) {
     if (write.addr == ETN_CTRL) in.command |= write_effect(write, rw_[ETN_CTRL]).command;
+    if (write.addr == ETN_IRQ_STATUS) in.irq_clear |= write_effect(write, 0).cleared;
+  }
   if (rst_n_ && mem_.loader_beat_in(cycle_)) {
     // image word of the beat, from the lines of the running load
     uint32_t offset = mem_.loader_beat_addr() - pending_.base;
@@ -209,6 +213,15 @@ void Bench::tick() {
   play_cycle(manager, memory, in);
   model_.step(in);
   control_cycle();
+
+  // A LOAD that takes PARITY_INJECT clears ARM at the end of its write cycle.
+  // A PARITY_INJECT write in the same cycle is applied after it.
+  if (rst_n_ && model_.inject_taken()) {
+    inject_value_ = rw_[ETN_PARITY_INJECT];
+    inject_cycle_ = cycle_;
+    if (inject_value_ & ETN_INJECT_ARM) checker_.allow_parity_faults();
+    rw_[ETN_PARITY_INJECT] &= ~ETN_INJECT_ARM;
+  }
   checker_.step(cycle_, trig_valid, word, model_);
   spy_cycle(manager, memory, trig_valid, word);
   if (rst_n_ && trig_valid) rate_.release(cycle_, static_cast<uint32_t>(Checker::field(word, 76, 4)));
@@ -373,6 +386,12 @@ void Bench::expect_read(AxilRead& read, uint64_t cycle) {
     case Kind::Zero:
       read.expected = 0;
       break;
+    case Kind::Parity: {
+      etn::ParityState parity = model_.parity();
+      const uint32_t values[] = {parity.scrub_step, parity.scrub_pass, parity.perr_info, parity.perr_orbit};
+      read.expected = values[info->index];
+      break;
+    }
   }
   play_expect_read(read, cycle);
 }
@@ -663,12 +682,13 @@ constexpr uint32_t kIrqPlayBits[3] = {ETN_IRQ_PLAY_START, ETN_IRQ_PLAY_DONE, ETN
 constexpr uint32_t kIrqModelled    = ETN_IRQ_INPUT_ERR | ETN_IRQ_ORBIT_ERR | ETN_IRQ_SPY_START | ETN_IRQ_SPY_DONE |
                                   ETN_IRQ_SPY_ERR | ETN_IRQ_PLAY_START | ETN_IRQ_PLAY_DONE | ETN_IRQ_PLAY_ERR |
                                   kIrqBankBits;
-constexpr uint32_t kIrqBits        = 12;
+constexpr uint32_t kIrqBits        = 13;
 constexpr uint64_t kIrqDelay       = 40;  // service latency, cycles
 constexpr size_t   kIrqSpyFirst    = 4;
 constexpr size_t   kIrqPlayFirst   = 7;
 const char* const  kIrqNames[kIrqBits] = {"LOAD_DONE", "LOAD_ERR",  "INPUT_ERR", "ORBIT_ERR",  "SPY_START", "SPY_DONE",
-                                          "SPY_ERR",   "PLAY_START", "PLAY_DONE", "PLAY_ERR", "SWAP_DONE", "SWAP_ERR"};
+                                          "SPY_ERR",   "PLAY_START", "PLAY_DONE", "PLAY_ERR", "SWAP_DONE", "SWAP_ERR",
+                                          "PERR"};
 
 }  // namespace
 
@@ -1910,6 +1930,7 @@ int Bench::run() {
   add_mix_tests(kTests);
   add_cover_tests(kTests);
   add_bank_tests(kTests);
+  add_parity_tests(kTests);
   auto test = kTests.find(options_.test);
   std::string outcome;
   try {
@@ -1930,6 +1951,9 @@ int Bench::run() {
   }
   stop_at_limit_ = false;
   error_report();
+  if (checker_.unsure())
+    std::printf("note: %s: %llu words with a node flip in flight, their scores, class, trigger and PERR bits left "
+                "open\n", options_.test.c_str(), static_cast<unsigned long long>(checker_.unsure()));
   std::printf("note: %s: words compared with MODEL set, bank 0 %llu, bank 1 %llu\n", options_.test.c_str(),
               static_cast<unsigned long long>(checker_.bank_words(0)),
               static_cast<unsigned long long>(checker_.bank_words(1)));
