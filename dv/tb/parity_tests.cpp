@@ -1,0 +1,1439 @@
+// =============================================================================
+// parity_tests.cpp : node parity, injection and scrub scenarios
+// =============================================================================
+
+#include "bench.h"
+
+#if __has_include("node_backdoor.h")
+#include "node_backdoor.h"
+#define ETN_NODE_BACKDOOR 1
+#endif
+
+namespace etna_tb {
+
+namespace {
+
+constexpr uint32_t kParityOrbit     = 40;  // crossings per orbit
+constexpr uint32_t kShadowBase      = 0x30000000u;
+constexpr uint32_t kReloadBase      = 0x38000000u;
+constexpr uint32_t kParityPlayBase  = 0x58000000u;
+constexpr uint32_t kFarOrbits       = 1000;
+constexpr int64_t  kReleaseCrossings = 10;
+constexpr uint64_t kFlipWait        = 2000;  // cycles until no crossing of a bank is in flight
+constexpr uint64_t kWordReports     = 12;
+constexpr int      kNodeStates      = 14;    // bits of a node word with its parity bit
+constexpr int      kCutPad          = 127;
+constexpr int      kSlotsPerCrossing = 10;
+
+// trigger word fields
+constexpr int kScoreLsb  = 0;
+constexpr int kClassLsb  = 72;
+constexpr int kTrigLsb   = 76;
+constexpr int kBxLsb     = 80;
+constexpr int kOrbitLsb  = 92;
+constexpr int kStatusLsb = 108;
+constexpr int kPlayBit   = 111;
+constexpr int kRunBit    = 112;
+constexpr int kModelBit  = 113;
+constexpr int kBankBit   = 115;
+constexpr int kPerrLsb   = 116;
+
+constexpr int kDepth   = ETN_DEPTH;
+constexpr int kSteps   = 1 << kDepth;
+constexpr int kPass    = 1 << (kDepth - 1);
+constexpr int kGroups  = (ETN_ENGINES + 7) / 8;
+constexpr int kBeats   = ETN_FEATURES / 8;
+constexpr uint32_t kClassMask = (1u << ETN_CLASSES) - 1;
+
+int parity_of(uint32_t value) { return __builtin_popcount(value) & 1; }
+
+// Node word as the loader writes it: bits 12:0 of the image field and their
+// even parity in bit 13
+uint16_t stored_word(uint16_t field) {
+  uint16_t low = field & 0x1FFFu;
+  return static_cast<uint16_t>(low | (parity_of(low) << 13));
+}
+
+size_t node_key(int slot, int engine, int level, int index) {
+  size_t tree = static_cast<size_t>(slot * ETN_ENGINES + engine);
+  return tree * (static_cast<size_t>(kSteps) - 1) + (static_cast<size_t>(1) << level) - 1 + static_cast<size_t>(index);
+}
+
+// Node j of level l read by a scrub crossing of the step, level 0 bit first
+int scrub_index(uint32_t step, int level) {
+  int index = 0;
+  for (int l = 0; l < level; ++l) index = 2 * index + static_cast<int>((step >> l) & 1u);
+  return index;
+}
+
+int32_t saturate(int64_t value) { return static_cast<int32_t>(std::max<int64_t>(-131072, std::min<int64_t>(131071, value))); }
+
+// =============================================================================
+// Independent evaluation on the image tables
+// =============================================================================
+using Flips = std::map<size_t, uint16_t>;  // node key to the XOR on its 14-bit word
+
+struct Outcome {
+  std::array<int32_t, 4> scores{};
+  uint8_t classes = 0;
+  uint8_t perr = 0;
+  std::vector<size_t> path;  // every node read
+};
+
+std::array<int, 64> bins_of(const ModelTables& tables, const std::vector<int16_t>& features) {
+  std::array<int, 64> bins{};
+  for (int f = 0; f < ETN_FEATURES; ++f) {
+    int count = 0;
+    for (int k = 0; k < kCutPad; ++k)
+      if (tables.cuts[static_cast<size_t>(f)][static_cast<size_t>(k)] < features[static_cast<size_t>(f)]) ++count;
+    bins[static_cast<size_t>(f)] = count;
+  }
+  return bins;
+}
+
+// The branch follows the word as read, so a flip of the feature or cut bits
+// moves the path below it, as the specification requires
+Outcome evaluate(const ModelTables& tables, const Flips& flips, const std::vector<int16_t>& features, bool scrub,
+                 uint32_t step, bool with_path) {
+  Outcome out;
+  std::array<int, 64> bins{};
+  if (!scrub) bins = bins_of(tables, features);
+  std::array<int64_t, 4> score{};
+  for (int c = 0; c < ETN_CLASSES; ++c) score[static_cast<size_t>(c)] = tables.base[static_cast<size_t>(c)];
+  for (int slot = 0; slot < kSlotsPerCrossing; ++slot) {
+    int64_t sum = 0;
+    bool failed = false;
+    for (int engine = 0; engine < ETN_ENGINES; ++engine) {
+      int index = 0;
+      for (int level = 0; level < kDepth; ++level) {
+        size_t key = node_key(slot, engine, level, index);
+        uint16_t word = stored_word(tables.nodes[key]);
+        auto flip = flips.find(key);
+        if (flip != flips.end()) word ^= flip->second;
+        if (parity_of(word)) failed = true;
+        if (with_path) out.path.push_back(key);
+        bool right;
+        if (scrub) {
+          right = (step >> level) & 1u;
+        } else {
+          int feature = (word >> 7) & 0x3F;
+          int cut = word & 0x7F;
+          right = bins[static_cast<size_t>(feature)] > cut;
+        }
+        index = 2 * index + (right ? 1 : 0);
+      }
+      sum += tables.leaves[tables.leaf_at(slot, engine, index)];
+    }
+    int c = tables.slot_class[static_cast<size_t>(slot)];
+    if (c >= ETN_CLASSES) continue;
+    score[static_cast<size_t>(c)] = saturate(score[static_cast<size_t>(c)] + sum);
+    if (failed) out.perr |= static_cast<uint8_t>(1u << c);
+  }
+  for (int c = 0; c < ETN_CLASSES; ++c) {
+    out.scores[static_cast<size_t>(c)] = static_cast<int32_t>(score[static_cast<size_t>(c)]);
+    if (out.scores[static_cast<size_t>(c)] >= tables.threshold[static_cast<size_t>(c)]) out.classes |= static_cast<uint8_t>(1u << c);
+  }
+  return out;
+}
+
+// Image word of a node row
+uint32_t node_row_word(int level, int group, int slot, int index) {
+  uint32_t word = static_cast<uint32_t>(3 + kBeats * kCutPad);
+  for (int l = 0; l < level; ++l) word += static_cast<uint32_t>(kGroups * kSlotsPerCrossing) << l;
+  return word + (static_cast<uint32_t>(group * kSlotsPerCrossing) << level) + (static_cast<uint32_t>(slot) << level) +
+         static_cast<uint32_t>(index);
+}
+
+// Nodes a PARITY_INJECT value writes with the parity bit inverted
+Flips injected(uint32_t value) {
+  Flips flips;
+  if (!(value & ETN_INJECT_ARM)) return flips;
+  uint32_t word = value & 0xFFFFu;
+  uint32_t lanes = (value >> 16) & 0xFFu;
+  uint32_t row = static_cast<uint32_t>(3 + kBeats * kCutPad);
+  if (word < row) return flips;
+  uint32_t offset = word - row;
+  for (int level = 0; level < kDepth; ++level) {
+    uint32_t size = static_cast<uint32_t>(kGroups * kSlotsPerCrossing) << level;
+    if (offset >= size) {
+      offset -= size;
+      continue;
+    }
+    int group = static_cast<int>(offset / (static_cast<uint32_t>(kSlotsPerCrossing) << level));
+    int r = static_cast<int>(offset % (static_cast<uint32_t>(kSlotsPerCrossing) << level));
+    for (int lane = 0; lane < 8; ++lane) {
+      int engine = 8 * group + lane;
+      if ((lanes >> lane) & 1u && engine < ETN_ENGINES)
+        flips[node_key(r >> level, engine, level, r & ((1 << level) - 1))] ^= static_cast<uint16_t>(1u << 13);
+    }
+    break;
+  }
+  return flips;
+}
+
+// Bits 15:13 of every node field set at random. The loader writes its own
+// parity bit in their place, so the image must load as clean as before.
+std::vector<uint8_t> noisy_nodes(std::vector<uint8_t> image, uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  uint32_t first = node_row_word(0, 0, 0, 0);
+  uint32_t rows = static_cast<uint32_t>(kGroups * kSlotsPerCrossing * (kSteps - 1));
+  for (uint32_t row = first; row < first + rows; ++row)
+    for (int lane = 0; lane < 8; ++lane) set_bits(&image[static_cast<size_t>(row) * 16], 16 * lane + 13, 3, rng() & 7u);
+  refresh_crc(image);
+  return image;
+}
+
+const char* const kParityNames[] = {"parity_flip", "parity_scrub", "parity_shadow", "parity_play", "parity_swap_pass",
+                                    "parity_reset", "parity_inject", "parity_invalid", "parity_window", "parity_random"};
+
+}  // namespace
+
+// =============================================================================
+// Registration and the RAM backdoor
+// =============================================================================
+void Bench::add_parity_tests(std::map<std::string, void (Bench::*)()>& tests) {
+  for (const char* name : kParityNames) tests[name] = &Bench::test_parity;
+}
+
+void Bench::flip_node(int bank, int engine, int level, int row, int bit) {
+#ifdef ETN_NODE_BACKDOOR
+  node_backdoor_flip(*top_, bank, engine, level, row, bit);
+  model_.flip_node(bank, engine, level, row, bit);
+  checker_.allow_parity_faults();
+#else
+  (void)bank;
+  (void)engine;
+  (void)level;
+  (void)row;
+  (void)bit;
+  throw std::runtime_error("no node RAM backdoor in this build (node_backdoor.h), a node word cannot be flipped");
+#endif
+}
+
+void Bench::test_parity() {
+  struct ParityScenario {
+    struct Version {
+      uint64_t cycle;  // in force for crossings whose cycle 0 is after it
+      int image;
+      Flips flips;
+    };
+    struct Record {
+      uint64_t cycle0 = 0;
+      int bank = 0;
+      bool defined = false;
+      bool scrub = false;
+      uint32_t step = 0;
+      uint8_t perr = 0;
+      bool unsure = false;
+      bool prescale_one = false;
+      std::vector<int16_t> features;
+      std::array<uint8_t, 16> model_word{};
+      std::array<uint8_t, 16> word{};
+      bool have_word = false;
+    };
+    struct Event {
+      uint64_t cycle;
+      int bank;  // commit into the bank, -1 for a reset
+    };
+    struct Watch {
+      int bank;
+      size_t key;
+      int slot;
+      std::string what;
+      uint64_t by_event = 0;
+      uint64_t by_scrub = 0;
+      int64_t first_step = -1;
+    };
+
+    explicit ParityScenario(Bench& bench) : b(bench), t_score(etn::t_score(bench.params_)) {}
+
+    Bench& b;
+    const int t_score;
+
+    std::vector<std::vector<uint8_t>> images;
+    std::vector<ModelTables> tables;
+    std::array<std::vector<Version>, 2> versions;
+    std::vector<Record> records;
+    std::vector<Event> events;
+    std::vector<Watch> watches;
+    size_t next_record = 0;
+    size_t next_event = 0;
+    int loading_image = -1;
+    uint32_t loading_inject = 0;
+    bool in_reset = false;
+    bool check_trig = true;
+    std::array<uint32_t, 2> step_account{};
+    std::array<uint32_t, 2> pass_account{};
+    std::array<uint64_t, 2> scrubs_taken{};  // scrub crossings by bank since the start, from the model
+
+    // outcome counts
+    uint64_t words_checked = 0;
+    uint64_t words_failing = 0;
+    uint64_t words_scrub = 0;
+    uint64_t words_masked = 0;
+    uint64_t words_unsure = 0;
+    uint64_t trig_checked = 0;
+    uint64_t faults = 0;
+
+    // ---------------------------------------------------------------------------
+    // Choices and waits
+    // ---------------------------------------------------------------------------
+    uint64_t pick(uint64_t range) { return range ? b.rng_() % range : 0; }
+    bool chance(uint64_t percent) { return b.rng_() % 100 < percent; }
+
+    void step() { b.tick(); }
+    void run_to(int64_t n) {
+      while (b.crossing() < n) step();
+    }
+    void run_for(int64_t crossings) { run_to(b.crossing() + crossings); }
+    void idle_port() { b.wait_until([&] { return b.axil_.idle(); }, kAccessLimit, "register access"); }
+
+    uint64_t cycle0(int64_t n) const { return b.stream_.lock_cycle() + static_cast<uint64_t>(n) * kPhases; }
+
+    void fault(const std::string& text) {
+      ++faults;
+      if (faults <= kWordReports) b.fail(b.options_.test + ": " + text);
+    }
+
+    // A write with its write cycle at the cycle given
+    AxilWrite write_at(uint64_t cycle, uint32_t addr, uint32_t data) {
+      uint64_t lag = b.write_lag() + kWriteDelay;
+      idle_port();
+      if (cycle < b.cycle_ + lag) throw std::logic_error("write for cycle " + std::to_string(cycle) + " issued too late");
+      b.wait_until([&] { return b.cycle_ + lag == cycle; }, cycle - b.cycle_, "write cycle");
+      WriteHandle handle = b.axil_.write(addr, data, 0xF, 0, 0);
+      b.wait_until([&] { return handle->done; }, kAccessLimit, "placed write");
+      if (handle->write_cycle != cycle)
+        b.fail(b.options_.test + ": write of " + hex(addr) + " in cycle " + std::to_string(handle->write_cycle) +
+               ", planned " + std::to_string(cycle) + ", the case was not exercised");
+      return *handle;
+    }
+
+    // A read accepted in the cycle given, compared with the model as any read
+    ReadHandle read_at(uint64_t cycle, uint32_t addr) {
+      idle_port();
+      if (cycle < b.cycle_) throw std::logic_error("read for cycle " + std::to_string(cycle) + " issued too late");
+      b.wait_until([&] { return b.cycle_ == cycle; }, cycle - b.cycle_ + 1, "read cycle");
+      ReadHandle handle = b.axil_.read(addr, 0);
+      handle->r_hold = 0;
+      b.wait_until([&] { return handle->done; }, kAccessLimit, "placed read");
+      if (handle->ar_cycle != cycle)
+        b.fail(b.options_.test + ": read of " + hex(addr) + " accepted in cycle " + std::to_string(handle->ar_cycle) +
+               ", planned " + std::to_string(cycle) + ", the case was not exercised");
+      return handle;
+    }
+
+    // ---------------------------------------------------------------------------
+    // Images, loads and the account of the banks
+    // ---------------------------------------------------------------------------
+    int image_id(const std::vector<uint8_t>& bytes) {
+      if (bytes.size() != static_cast<size_t>(b.shape_.words()) * 16) return -1;
+      for (size_t i = 0; i < images.size(); ++i)
+        if (images[i] == bytes) return static_cast<int>(i);
+      images.push_back(bytes);
+      tables.push_back(unpack_image(bytes, b.shape_));
+      return static_cast<int>(images.size() - 1);
+    }
+
+    LoadSpec spec_of(const std::vector<uint8_t>& image, uint32_t base, const std::string& label) const {
+      LoadSpec spec = b.good_load();
+      spec.image = image;
+      spec.base = base;
+      spec.label = label;
+      return spec;
+    }
+
+    bool load(const std::vector<uint8_t>& image, uint32_t base, const std::string& label) {
+      b.load(spec_of(image, base, label));
+      if (!b.committed_) b.fail(label + ": no commit");
+      return b.committed_;
+    }
+
+    // The image, the memory and the expected outcome of a load whose LOAD is
+    // placed by the caller
+    void stage_load(const LoadSpec& spec) {
+      b.pending_ = spec;
+      uint32_t length = static_cast<uint32_t>(spec.image.size());
+      b.mem_.write_bytes(spec.base, spec.image.data(), spec.image.size());
+      b.mem_.set_lines(spec.base, length, spec.line, spec.stride);
+      b.mem_.watch(spec.base + length - 16);
+      b.mem_.clear_stats();
+      b.mem_.clear_inject();
+      b.pending_bytes_ = b.gathered(spec);
+      etn::RefModel scratch(b.params_);
+      etn::LoadRegs regs{spec.base, length, spec.line, spec.stride};
+      b.expected_cause_ = scratch.load_image(b.pending_bytes_, regs);
+      b.model_.load_image(b.pending_bytes_, regs);
+      b.expect_commit_ = b.expected_cause_ == ETN_CAUSE_OK;
+      b.write(ETN_IRQ_STATUS, ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR);
+      b.write(ETN_MODEL_BASE, spec.base);
+      b.write(ETN_MODEL_LEN, length);
+      b.write(ETN_MODEL_LINE, spec.line);
+      b.write(ETN_MODEL_STRIDE, spec.stride);
+    }
+
+    void arm(uint32_t word, uint32_t lanes) { b.write(ETN_PARITY_INJECT, ETN_INJECT_ARM | ETN_INJECT(word, lanes)); }
+    void scrub_on(uint32_t first, uint32_t last) { b.write(ETN_SCRUB, ETN_SCRUB_EN | ETN_SCRUB_WINDOW(first, last)); }
+    void scrub_off() { b.write(ETN_SCRUB, 0); }
+
+    const Version* version_at(int bank, uint64_t cycle) const {
+      const Version* found = nullptr;
+      for (const Version& version : versions[static_cast<size_t>(bank)])
+        if (version.cycle < cycle) found = &version;
+      return found;
+    }
+
+    // One bit of a node word in the RAM, the model and the account, in a gap
+    // in which no crossing of the bank is in flight
+    void flip(int bank, int engine, int level, int slot, int index, int bit, const std::string& what = "") {
+      b.wait_until([&] { return !b.model_.bank_in_flight(bank); }, kFlipWait,
+                   "a gap with no crossing of bank " + std::to_string(bank) + " in flight");
+      b.flip_node(bank, engine, level, (slot << level) | index, bit);
+      std::vector<Version>& list = versions[static_cast<size_t>(bank)];
+      Version next = list.empty() ? Version{0, -1, {}} : list.back();
+      next.cycle = b.cycle_ - 1;
+      size_t key = node_key(slot, engine, level, index);
+      next.flips[key] ^= static_cast<uint16_t>(1u << bit);
+      if (next.flips[key] == 0) next.flips.erase(key);
+      list.push_back(next);
+      if (!what.empty()) watches.push_back({bank, key, slot, what});
+      if (b.options_.trace)
+        std::printf("trace %llu: flip bank %d engine %d level %d slot %d node %d bit %d\n",
+                    static_cast<unsigned long long>(b.cycle_), bank, engine, level, slot, index, bit);
+    }
+
+    // Most visited node of a level in one tree over the first event lines, on
+    // the tables of an image
+    int busy_node(int image, int slot, int engine, int level) const {
+      const ModelTables& t = tables[static_cast<size_t>(image)];
+      std::vector<int> visits(static_cast<size_t>(1) << level, 0);
+      size_t lines = std::min<size_t>(b.events_.size(), 400);
+      for (size_t line = 0; line < lines; ++line) {
+        const std::vector<int16_t>& features = b.events_.lines()[line].features;
+        if (features.size() < static_cast<size_t>(ETN_FEATURES)) continue;
+        std::array<int, 64> bins = bins_of(t, features);
+        int index = 0;
+        for (int l = 0; l < level; ++l) {
+          uint16_t word = t.nodes[node_key(slot, engine, l, index)];
+          index = 2 * index + (bins[static_cast<size_t>((word >> 7) & 0x3F)] > (word & 0x7F) ? 1 : 0);
+        }
+        ++visits[static_cast<size_t>(index)];
+      }
+      return static_cast<int>(std::max_element(visits.begin(), visits.end()) - visits.begin());
+    }
+
+    int active_image() const {
+      const auto& list = versions[static_cast<size_t>(b.model_.active_bank())];
+      return list.empty() ? -1 : list.back().image;
+    }
+
+    // ---------------------------------------------------------------------------
+    // Per cycle, after the model has stepped it
+    // ---------------------------------------------------------------------------
+    void observe() {
+      uint64_t c = b.cycle_ - 1;
+      const etn::RefModel& model = b.model_;
+      if (!b.rst_n_) {
+        if (!in_reset) events.push_back({c, -1});
+        in_reset = true;
+        return;
+      }
+      in_reset = false;
+      if (model.load_taken() && model.load_cause() != static_cast<int>(ETN_CAUSE_SWAP)) {
+        loading_image = image_id(b.pending_bytes_);
+        loading_inject = model.inject_taken() ? b.inject_value_ : 0;
+      }
+      if (model.milestones().commit == c) {
+        int bank = model.load_target();
+        versions[static_cast<size_t>(bank)].push_back({c, loading_image, injected(loading_inject)});
+        events.push_back({c, bank});
+      }
+      if (model.scrub_taken() && model.scrub_bank() >= 0) ++scrubs_taken[static_cast<size_t>(model.scrub_bank())];
+
+      const etn::Expected* released = b.checker_.released(c);
+      if (!released) return;
+      Record record;
+      record.cycle0 = released->cycle - static_cast<uint64_t>(etn::kRelease);
+      record.bank = released->bank;
+      record.defined = released->model_defined;
+      record.scrub = released->scrub;
+      record.step = released->step;
+      record.perr = released->perr;
+      record.unsure = released->parity_unsure;
+      record.features.assign(released->features.begin(), released->features.begin() + ETN_FEATURES);
+      record.model_word = released->word.bytes;
+      bool ones = true;
+      for (int cls = 0; cls < 4; ++cls) ones = ones && b.rw_[ETN_PRESCALE(cls)] == 1;
+      record.prescale_one = ones;
+      const std::array<uint8_t, 16>* seen = b.checker_.seen(c);
+      if (seen) {
+        record.word = *seen;
+        record.have_word = true;
+      }
+      records.push_back(record);
+    }
+
+    // ---------------------------------------------------------------------------
+    // Word check on the image tables and the flips made
+    // ---------------------------------------------------------------------------
+    void apply_events(uint64_t before) {
+      while (next_event < events.size() && events[next_event].cycle < before) {
+        const Event& event = events[next_event++];
+        if (event.bank < 0) {
+          step_account = {};
+          pass_account = {};
+        } else {
+          step_account[static_cast<size_t>(event.bank)] = 0;
+          pass_account[static_cast<size_t>(event.bank)] = 0;
+        }
+      }
+    }
+
+    void check_records(const std::string& segment) {
+      uint64_t before = words_checked;
+      for (; next_record < records.size(); ++next_record) {
+        const Record& r = records[next_record];
+        apply_events(r.cycle0);
+        size_t bank = static_cast<size_t>(r.bank & 1);
+        std::string where = "word of cycle 0 " + std::to_string(r.cycle0) + " (bank " + std::to_string(r.bank) +
+                            (r.scrub ? ", scrub step " + std::to_string(r.step) : std::string()) + ")";
+
+        // steps and passes from the scrub crossings of each bank
+        if (r.scrub) {
+          if (r.step != step_account[bank])
+            fault(where + ": the model gives step " + std::to_string(r.step) + ", the scrub crossings of the bank " +
+                  "since its last commit or reset give " + std::to_string(step_account[bank]));
+          uint32_t step = step_account[bank];
+          step_account[bank] = (step + 1) % kSteps;
+          if (r.defined && (step & (kPass - 1)) == kPass - 1) pass_account[bank] = (pass_account[bank] + 1) & 0xFFFFu;
+        }
+        if (!r.have_word) {
+          fault(where + ": no word on the pins");
+          continue;
+        }
+        ++words_checked;
+        uint64_t status = Checker::field(r.word, kStatusLsb, 3);
+        uint64_t perr = Checker::field(r.word, kPerrLsb, 4);
+        if (r.scrub != (status == etn::kStatusScrub))
+          fault(where + ": STATUS " + std::to_string(status) + " against the model's scrub flag " +
+                std::to_string(r.scrub));
+        if (r.scrub && (Checker::field(r.word, kTrigLsb, 4) || Checker::field(r.word, kPlayBit, 1)))
+          fault(where + ": scrub word with TRIG or PLAY set");
+        if (r.scrub) ++words_scrub;
+        if (!r.defined) {
+          ++words_masked;
+          if (perr) fault(where + ": PERR " + hex(perr) + " with MODEL clear");
+          continue;
+        }
+        if (r.unsure) {
+          ++words_unsure;
+          continue;
+        }
+        const Version* version = version_at(r.bank, r.cycle0);
+        if (!version || version->image < 0) {
+          fault(where + ": MODEL set with no commit into the bank");
+          continue;
+        }
+        const ModelTables& t = tables[static_cast<size_t>(version->image)];
+        std::vector<int16_t> features = r.scrub ? std::vector<int16_t>(ETN_FEATURES, 0) : r.features;
+        Outcome out = evaluate(t, version->flips, features, r.scrub, r.step, !watches.empty());
+        if (out.perr) ++words_failing;
+        if (perr != out.perr)
+          fault(where + ": PERR " + hex(perr) + ", the tables and flips give " + hex(out.perr));
+        if (r.perr != out.perr)
+          fault(where + ": the model gives PERR " + hex(r.perr) + ", the tables and flips give " + hex(out.perr));
+        for (int c = 0; c < 4; ++c) {
+          uint64_t seen = Checker::field(r.word, kScoreLsb + 18 * c, 18);
+          uint64_t want = static_cast<uint32_t>(out.scores[static_cast<size_t>(c)]) & 0x3FFFFu;
+          if (seen != want)
+            fault(where + ": SCORE" + std::to_string(c) + " " + hex(seen) + ", the path read gives " + hex(want));
+        }
+        uint64_t classes = Checker::field(r.word, kClassLsb, 4);
+        if (classes != out.classes) fault(where + ": CLASS " + hex(classes) + ", the path read gives " + hex(out.classes));
+        bool unmasked = Checker::field(r.word, kRunBit, 1) && status == etn::kStatusValid;
+        if (check_trig && r.prescale_one && unmasked) {
+          ++trig_checked;
+          uint64_t want = out.classes & ~out.perr & kClassMask;
+          uint64_t trig = Checker::field(r.word, kTrigLsb, 4);
+          if (trig != want) fault(where + ": TRIG " + hex(trig) + ", CLASS less PERR at prescale 1 gives " + hex(want));
+        }
+        for (Watch& watch : watches) {
+          if (watch.bank != r.bank || std::find(out.path.begin(), out.path.end(), watch.key) == out.path.end()) continue;
+          if (r.scrub) {
+            ++watch.by_scrub;
+            if (watch.first_step < 0) watch.first_step = r.step;
+          } else {
+            ++watch.by_event;
+          }
+        }
+      }
+      std::printf("note: %s: %s: %llu words against the image tables and flips (%llu with PERR, %llu scrub, %llu "
+                  "MODEL clear, %llu left open), %llu trigger fields, %llu faults\n",
+                  b.options_.test.c_str(), segment.c_str(), static_cast<unsigned long long>(words_checked - before),
+                  static_cast<unsigned long long>(words_failing), static_cast<unsigned long long>(words_scrub),
+                  static_cast<unsigned long long>(words_masked), static_cast<unsigned long long>(words_unsure),
+                  static_cast<unsigned long long>(trig_checked), static_cast<unsigned long long>(faults));
+    }
+
+    // Words released, so the account has every crossing up to now
+    void settle() {
+      run_for(kReleaseCrossings + 1);
+      check_records("settled");
+    }
+
+    void report_watches(bool events_visit, bool scrub_visits) {
+      for (const Watch& watch : watches) {
+        std::printf("note: %s: %s: read by %llu event and %llu scrub crossings, first scrub step %lld\n",
+                    b.options_.test.c_str(), watch.what.c_str(), static_cast<unsigned long long>(watch.by_event),
+                    static_cast<unsigned long long>(watch.by_scrub), static_cast<long long>(watch.first_step));
+        if (events_visit && watch.by_event == 0)
+          b.fail(b.options_.test + ": " + watch.what + " read by no event crossing, the case was not exercised");
+        if (scrub_visits && watch.by_scrub == 0)
+          b.fail(b.options_.test + ": " + watch.what + " read by no scrub crossing");
+      }
+    }
+
+    // STATUS, IRQ_STATUS and the parity registers, each compared with the
+    // model, and the step and pass counts with the account once settled
+    void read_parity(bool settled) {
+      idle_port();
+      b.read(ETN_STATUS);
+      b.read(ETN_IRQ_STATUS);
+      b.read(ETN_ERR_PARITY);
+      b.read(ETN_PERR_INFO);
+      b.read(ETN_PERR_ORBIT);
+      uint32_t steps = b.read(ETN_SCRUB_STEP);
+      uint32_t passes = b.read(ETN_SCRUB_PASS);
+      if (!settled) return;
+      apply_events(b.cycle_);
+      for (int bank = 0; bank < 2; ++bank) {
+        if (ETN_SCRUB_STEP_OF(steps, bank) != step_account[static_cast<size_t>(bank)])
+          b.fail(b.options_.test + ": SCRUB_STEP of bank " + std::to_string(bank) + " reads " +
+                 std::to_string(ETN_SCRUB_STEP_OF(steps, bank)) + ", the scrub words give " +
+                 std::to_string(step_account[static_cast<size_t>(bank)]));
+        if (ETN_SCRUB_PASS_OF(passes, bank) != pass_account[static_cast<size_t>(bank)])
+          b.fail(b.options_.test + ": SCRUB_PASS of bank " + std::to_string(bank) + " reads " +
+                 std::to_string(ETN_SCRUB_PASS_OF(passes, bank)) + ", the scrub words give " +
+                 std::to_string(pass_account[static_cast<size_t>(bank)]));
+      }
+    }
+
+    // A quiet point: scrubbing off until every scrub crossing is released,
+    // then the step and pass counts against the account
+    void quiet_counts(uint32_t restore) {
+      scrub_off();
+      settle();
+      read_parity(true);
+      if (restore) b.write(ETN_SCRUB, restore);
+    }
+
+    void begin() {
+      b.after_cycle_ = [this] { observe(); };
+      b.write(ETN_ORBIT_LEN, kParityOrbit);
+    }
+
+    void end_run(int64_t last = 0) {
+      run_to(std::max<int64_t>(b.crossing() + 20, last));
+      b.finish();
+      check_records("run");
+      read_parity(false);
+      if (words_checked == 0) b.fail(b.options_.test + ": no word checked against the image tables");
+    }
+
+    // ===========================================================================
+    // Flips at every level in each bank
+    // ===========================================================================
+    // Flips of one bank, levels from low to high, two trees a level. The node
+    // of each flip is the one the events visit most, so that event crossings
+    // read it.
+    void flip_levels(int bank, int low, int high, int salt) {
+      int image = versions[static_cast<size_t>(bank)].back().image;
+      for (int level = low; level <= high; ++level)
+        for (int k = 0; k < 2; ++k) {
+          int slot = (3 * level + 4 * k + salt) % kSlotsPerCrossing;
+          int engine = (level + k * (ETN_ENGINES / 2 + 1) + salt) % ETN_ENGINES;
+          if (level == kDepth - 1 && k == 1) engine = ETN_ENGINES - 1;
+          int index = busy_node(image, slot, engine, level);
+          int bit = static_cast<int>(pick(kNodeStates));
+          flip(bank, engine, level, slot, index, bit,
+               "bank " + std::to_string(bank) + " level " + std::to_string(level) + " engine " + std::to_string(engine) +
+                   " slot " + std::to_string(slot) + " node " + std::to_string(index) + " bit " + std::to_string(bit));
+        }
+    }
+
+    void swap_next() {
+      b.swap_at(b.next_orbit());
+      b.wait_swap();
+    }
+
+    void test_flip() {
+      int64_t round = std::max<int64_t>(static_cast<int64_t>(b.options_.crossings) / 4, 60);
+      begin();
+      load(noisy_nodes(b.image_, b.options_.seed * 3 + 1), kImageBase, "first model, node bits 15:13 set at random");
+      b.idle(4);
+      int first = b.model_.active_bank();
+      flip_levels(first, 1, kDepth - 1, 0);
+      b.set_run(true);
+      b.start_stream();
+      run_for(round);
+      check_records("first bank, levels 1 and up");
+
+      // the other bank in the shadow, a double flip that parity misses, swap
+      int second = 1 - first;
+      load(noisy_nodes(b.partner_image_, b.options_.seed * 3 + 2), kPartnerBase, "partner model in the shadow");
+      flip_levels(second, 1, kDepth - 1, 5);
+      int image = versions[static_cast<size_t>(second)].back().image;
+      int slot = 7 % kSlotsPerCrossing;
+      int index = busy_node(image, slot, 1 % ETN_ENGINES, kDepth - 1);
+      flip(second, 1 % ETN_ENGINES, kDepth - 1, slot, index, 0);
+      flip(second, 1 % ETN_ENGINES, kDepth - 1, slot, index, 13);
+      swap_next();
+      run_for(round);
+      check_records("second bank, levels 1 and up");
+
+      // level 0 in each bank, made while it is the shadow
+      flip_levels(first, 0, 0, 2);
+      swap_next();
+      run_for(round);
+      check_records("first bank with level 0");
+      flip_levels(second, 0, 0, 8);
+      swap_next();
+      run_for(round);
+      end_run();
+      report_watches(true, false);
+      if (words_failing == 0) b.fail("parity_flip: no word with a parity failure");
+    }
+
+    // ===========================================================================
+    // Scrubbing finds flips that no event visits
+    // ===========================================================================
+    // Level 0 of two trees always goes left, so no event reads their right
+    // halves, and the flips are made there
+    void test_scrub() {
+      begin();
+      ModelTables t = unpack_image(b.image_, b.shape_);
+      const int trees[2][2] = {{1, ETN_ENGINES - 1}, {6, 0}};
+      for (const auto& tree : trees) t.nodes[t.node_at(tree[0], tree[1], 0, 0)] = kCutPad;
+      load(pack_image(t), kImageBase, "model with two trees left at level 0");
+      b.idle(4);
+      int bank = b.model_.active_bank();
+      int deep = kDepth - 1;
+      flip(bank, trees[0][1], 1, trees[0][0], 1, static_cast<int>(pick(kNodeStates)), "level 1 right node");
+      flip(bank, trees[0][1], deep, trees[0][0], kPass - 1, static_cast<int>(pick(kNodeStates)),
+           "rightmost node of the last level");
+      flip(bank, trees[1][1], deep - 1, trees[1][0], (1 << (deep - 1)) - 1, static_cast<int>(pick(kNodeStates)),
+           "rightmost node of level " + std::to_string(deep - 1));
+
+      b.set_run(true);
+      b.start_stream();
+      run_for(20);
+      uint64_t from = scrubs_taken[static_cast<size_t>(bank)];
+      scrub_on(kParityOrbit / 2, kParityOrbit - 1);
+      b.wait_until([&] { return scrubs_taken[static_cast<size_t>(bank)] >= from + kPass; },
+                   static_cast<uint64_t>(kPass) * 4 * kParityOrbit * kPhases, "one pass of scrub crossings");
+      quiet_counts(0);
+
+      // every flip found within the first pass, and the capture is the first
+      for (const Watch& watch : watches) {
+        if (watch.by_event) b.fail("parity_scrub: " + watch.what + " read by an event crossing");
+        if (watch.first_step < 0 || watch.first_step >= kPass)
+          b.fail("parity_scrub: " + watch.what + " first read at scrub step " + std::to_string(watch.first_step) +
+                 ", not within the first pass");
+      }
+      const Record* found = nullptr;
+      for (const Record& r : records)
+        if (r.scrub && r.perr && !found) found = &r;
+      if (!found) {
+        b.fail("parity_scrub: no scrub word with a parity failure");
+      } else {
+        uint32_t info = b.read(ETN_PERR_INFO);
+        uint32_t want = (Checker::field(found->word, kBxLsb, 12)) | (static_cast<uint32_t>(found->perr) << 12) |
+                        (static_cast<uint32_t>(bank) << 16) | (1u << 17) | (found->step << 24);
+        if (info != want) b.fail("parity_scrub: PERR_INFO " + hex(info) + ", the first failing scrub word gives " + hex(want));
+        uint32_t orbit = b.read(ETN_PERR_ORBIT);
+        if (orbit != Checker::field(found->word, kOrbitLsb, 16))
+          b.fail("parity_scrub: PERR_ORBIT " + hex(orbit) + ", the first failing scrub word gives " +
+                 hex(Checker::field(found->word, kOrbitLsb, 16)));
+        if (!(b.read(ETN_STATUS) & ETN_STATUS_PERR(bank))) b.fail("parity_scrub: STATUS.PERR of the bank clear");
+        if (!(b.read(ETN_IRQ_STATUS) & ETN_IRQ_PERR)) b.fail("parity_scrub: IRQ_STATUS.PERR clear");
+        if (b.read(ETN_ERR_PARITY) == 0) b.fail("parity_scrub: ERR_PARITY 0");
+        if (ETN_SCRUB_PASS_OF(b.read(ETN_SCRUB_PASS), bank) == 0) b.fail("parity_scrub: no pass counted");
+      }
+      end_run();
+      report_watches(false, true);
+    }
+
+    // ===========================================================================
+    // A flip in a valid shadow bank found before its swap
+    // ===========================================================================
+    // Plan of a LOAD in cycle 0 of the next scrub crossing that takes S, from
+    // the alternation bit and the window, with no other change meanwhile
+    uint64_t next_shadow_scrub(uint32_t first, uint32_t last, uint64_t lead) const {
+      bool take_shadow = b.model_.parity().alternation;
+      uint64_t c0 = b.next_phase0();
+      uint32_t bx = (b.model_.bx() + 1) % kParityOrbit;
+      for (int n = 0; n < 4 * static_cast<int>(kParityOrbit); ++n, c0 += kPhases, bx = (bx + 1) % kParityOrbit) {
+        bool inside = first <= last ? bx >= first && bx <= last : bx >= first || bx <= last;
+        if (!inside) continue;
+        if (take_shadow && c0 >= b.cycle_ + lead) return c0;
+        take_shadow = !take_shadow;
+      }
+      throw std::logic_error("no scrub crossing of the shadow ahead");
+    }
+
+    void test_shadow() {
+      begin();
+      load(b.image_, kImageBase, "active model");
+      b.set_run(true);
+      b.start_stream();
+      run_for(10);
+      load(b.partner_image_, kPartnerBase, "shadow model");
+      int active = b.model_.active_bank();
+      int shadow = 1 - active;
+      b.swap_at(b.model_.orbit_count() + kFarOrbits);
+      flip(shadow, ETN_ENGINES - 1, 1, 3, 1, static_cast<int>(pick(kNodeStates)), "level 1 row of the shadow");
+      flip(shadow, 0, kDepth - 1, 8, kPass / 2, static_cast<int>(pick(kNodeStates)), "last level row of the shadow");
+      scrub_on(4, kParityOrbit - 5);
+      b.wait_until([&] { return scrubs_taken[static_cast<size_t>(shadow)] >= 2 * kPass; },
+                   static_cast<uint64_t>(kPass) * 8 * kParityOrbit * kPhases, "two passes of the shadow");
+      quiet_counts(ETN_SCRUB_EN | ETN_SCRUB_WINDOW(4, kParityOrbit - 5));
+      uint32_t status = b.read(ETN_STATUS);
+      if (!(status & ETN_STATUS_SWAP_PEND)) b.fail("parity_shadow: the swap is no longer pending");
+      if (!(status & ETN_STATUS_PERR(shadow)) || (status & ETN_STATUS_PERR(active)))
+        b.fail("parity_shadow: STATUS " + hex(status) + ", expected PERR of the shadow bank only");
+      if (ETN_PERR_INFO_BANK(b.read(ETN_PERR_INFO)) != static_cast<uint32_t>(shadow) ||
+          !ETN_PERR_INFO_SCRUB(b.read(ETN_PERR_INFO)))
+        b.fail("parity_shadow: PERR_INFO does not name a scrub crossing of the shadow");
+      for (const Record& r : records)
+        if (r.perr && (r.bank != shadow || !r.scrub)) {
+          b.fail("parity_shadow: a word of bank " + std::to_string(r.bank) + " with PERR, scrub " + std::to_string(r.scrub));
+          break;
+        }
+
+      // LOAD into the shadow in cycle 0 of a scrub crossing that takes it,
+      // and one while such a crossing is in flight, each waiting for its
+      // cycle T_SCORE. Scrub crossings during the loads take the active bank.
+      b.command(ETN_CTRL_ABORT);
+      for (int round = 0; round < 2; ++round) {
+        LoadSpec spec = spec_of(round ? b.image_ : b.partner_image_, round ? kReloadBase : kShadowBase,
+                                round ? "LOAD with a scrub crossing of the shadow in flight"
+                                      : "LOAD in cycle 0 of a scrub crossing of the shadow");
+        stage_load(spec);
+        uint64_t c0 = next_shadow_scrub(4, kParityOrbit - 5, b.write_lag() + kWriteDelay + 4);
+        uint64_t w = c0 + (round ? 5 + pick(5) : 0);
+        AxilWrite written = write_at(w, ETN_CTRL, (b.rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD);
+        uint64_t start = b.model_.milestones().load_start;
+        uint64_t want = c0 + static_cast<uint64_t>(t_score) + 1;
+        if (start != want)
+          b.fail(spec.label + ": the model starts the load in cycle " + std::to_string(start) + ", T_SCORE of the " +
+                 "crossing of cycle 0 " + std::to_string(c0) + " gives " + std::to_string(want));
+        read_at(want - 1, ETN_STATUS);
+        read_at(want + 1, ETN_STATUS);
+        uint64_t from = written.write_cycle;
+        b.finish_load();
+        settle();
+        for (const Record& r : records)
+          if (r.scrub && r.cycle0 > from && r.cycle0 < b.commit_cycle_ && r.bank != active)
+            b.fail(spec.label + ": scrub crossing of cycle 0 " + std::to_string(r.cycle0) + " took the shadow during the load");
+      }
+      end_run();
+      report_watches(false, true);
+    }
+
+    // ===========================================================================
+    // Playback over the window
+    // ===========================================================================
+    void test_play() {
+      begin();
+      load(b.image_, kImageBase, "model");
+      b.set_run(true);
+      b.start_stream();
+      uint32_t window = ETN_SCRUB_EN | ETN_SCRUB_WINDOW(5, 30);
+      b.write(ETN_SCRUB, window);
+      run_for(2 * kParityOrbit);
+      quiet_counts(window);
+
+      PlaySetup setup = b.play_contig_setup(kParityPlayBase, 3 * kParityOrbit + 7, 2);
+      b.play_store(setup);
+      b.play_enable(setup);
+      b.play_until([&] { return b.play_->source() && b.play_->taken() > 2 * setup.lines; },
+                   static_cast<int64_t>(8 * setup.lines), "two playback frames");
+      b.play_disable();
+      b.play_until([&] { return !b.play_->source() && !b.play_->busy(); }, 400, "playback drain");
+      run_for(2 * kParityOrbit);
+      quiet_counts(0);
+
+      uint64_t played = 0;
+      uint64_t scrub_before = 0;
+      uint64_t scrub_after = 0;
+      bool seen_play = false;
+      for (const Record& r : records) {
+        bool from_play = r.have_word && Checker::field(r.word, kPlayBit, 1);
+        if (from_play) {
+          ++played;
+          seen_play = true;
+          if (r.scrub || Checker::field(r.word, kStatusLsb, 3) == etn::kStatusScrub)
+            b.fail("parity_play: playback crossing of cycle 0 " + std::to_string(r.cycle0) + " is a scrub crossing");
+        } else if (r.scrub) {
+          (seen_play ? scrub_after : scrub_before) += 1;
+        }
+      }
+      std::printf("note: parity_play: %llu playback words, %llu scrub words before playback and %llu after\n",
+                  static_cast<unsigned long long>(played), static_cast<unsigned long long>(scrub_before),
+                  static_cast<unsigned long long>(scrub_after));
+      if (played < 2 * setup.lines) b.fail("parity_play: fewer playback words than two frames");
+      if (!scrub_before || !scrub_after) b.fail("parity_play: no scrub words on both sides of the playback");
+      end_run();
+    }
+
+    // ===========================================================================
+    // Swap in the middle of a pass, and a LOAD in the drain
+    // ===========================================================================
+    void test_swap_pass() {
+      begin();
+      load(b.image_, kImageBase, "model A");
+      b.set_run(true);
+      b.start_stream();
+      run_for(5);
+      load(b.partner_image_, kPartnerBase, "model B in the shadow");
+      uint32_t window = ETN_SCRUB_EN | ETN_SCRUB_WINDOW(0, kParityOrbit / 2);
+      b.write(ETN_SCRUB, window);
+
+      // swaps at boundaries where the step of the active bank is inside a pass
+      for (int swap = 0; swap < 3; ++swap) {
+        run_for(kParityOrbit / 2 + static_cast<int64_t>(pick(kParityOrbit)));
+        b.wait_until([&] { return b.model_.bx() + 12 < kParityOrbit; }, kParityOrbit * kPhases, "room before the boundary");
+        uint32_t steps = b.read(ETN_SCRUB_STEP);
+        int active = b.model_.active_bank();
+        std::printf("note: parity_swap_pass: swap %d with STEP%d %u and STEP%d %u\n", swap, active,
+                    ETN_SCRUB_STEP_OF(steps, active), 1 - active, ETN_SCRUB_STEP_OF(steps, 1 - active));
+        uint32_t orbit = b.next_orbit();
+        b.swap_at(orbit);
+        uint64_t boundary = b.next_boundary();
+        read_at(boundary - 1, ETN_SCRUB_STEP);
+        read_at(boundary + 1, ETN_SCRUB_STEP);
+        read_at(boundary + 3, ETN_SCRUB_PASS);
+        b.wait_swap();
+        run_for(kParityOrbit / 3);
+        b.read(ETN_SCRUB_PASS);
+      }
+      quiet_counts(window);
+
+      // bank A fails in every crossing after an injected reload, then B is
+      // swapped in and A reloaded while its last crossings are in flight
+      int failing = 1 - b.model_.active_bank();
+      LoadSpec injected_spec = spec_of(b.second_image_, kShadowBase, "injected reload of the shadow");
+      b.write(ETN_PARITY_INJECT, ETN_INJECT_ARM | ETN_INJECT(node_row_word(0, 0, 2, 0), 1u));
+      b.load(injected_spec);
+      swap_next();
+      run_for(kParityOrbit / 2);
+      if (b.model_.active_bank() != failing) b.fail("parity_swap_pass: the injected bank is not active");
+      LoadSpec clean = spec_of(b.image_, kReloadBase, "LOAD into the failing bank 20 cycles after the swap");
+      stage_load(clean);
+      b.wait_until([&] { return b.model_.bx() + 12 < kParityOrbit; }, kParityOrbit * kPhases, "room before the boundary");
+      b.swap_at(b.next_orbit());
+      uint64_t boundary = b.next_boundary();
+      b.wait_until([&] { return !b.model_.swap_pending(); }, kSwapLimit, "swap to the clean bank");
+      if (b.model_.milestones().boundary != boundary) b.fail("parity_swap_pass: swap at cycle " +
+                                                              std::to_string(b.model_.milestones().boundary) +
+                                                              ", planned " + std::to_string(boundary));
+      AxilWrite written = write_at(boundary + 20, ETN_CTRL, (b.rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD);
+      uint64_t last = boundary - kPhases + static_cast<uint64_t>(t_score);  // decision of its last crossing
+      write_at(last + 1, ETN_IRQ_STATUS, ETN_IRQ_PERR);
+      read_at(last + 4, ETN_STATUS);
+      read_at(last + 6, ETN_PERR_INFO);
+      uint32_t status = b.read(ETN_STATUS);
+      if (!(status & ETN_STATUS_PERR(failing)))
+        b.fail("parity_swap_pass: STATUS.PERR of the bank being loaded clear before its commit (" + hex(status) + ")");
+      if (!(b.read(ETN_IRQ_STATUS) & ETN_IRQ_PERR))
+        b.fail("parity_swap_pass: IRQ_STATUS.PERR clear after a failure decided in the cycle before its W1C");
+      uint32_t info = b.read(ETN_PERR_INFO);
+      if (ETN_PERR_INFO_BANK(info) != static_cast<uint32_t>(failing))
+        b.fail("parity_swap_pass: PERR_INFO " + hex(info) + " does not name the failing bank");
+      std::printf("note: parity_swap_pass: swap at cycle %llu, LOAD in cycle %llu, last decision of the old bank in "
+                  "cycle %llu, W1C of PERR in cycle %llu\n",
+                  static_cast<unsigned long long>(boundary), static_cast<unsigned long long>(written.write_cycle),
+                  static_cast<unsigned long long>(last), static_cast<unsigned long long>(last + 1));
+      b.finish_load();
+      b.idle(4);
+      status = b.read(ETN_STATUS);
+      if (status & ETN_STATUS_PERR(failing))
+        b.fail("parity_swap_pass: STATUS.PERR of the reloaded bank still set after its commit (" + hex(status) + ")");
+      quiet_counts(window);
+      end_run();
+    }
+
+    // ===========================================================================
+    // Counters in the first cycle after a reset in mid-traffic
+    // ===========================================================================
+    void test_reset() {
+      const uint32_t addrs[] = {ETN_ERR_SHORT, ETN_ERR_LONG,     ETN_ERR_LATE,      ETN_ERR_MISSING,   ETN_ERR_EXTRA,
+                                ETN_ERR_STRAY, ETN_ERR_ORBIT,    ETN_ERR_PLAY,      ETN_SPY_SKIPPED,   ETN_RATE_SEQ,
+                                ETN_RATE_COUNT(0), ETN_RATE_COUNT(1), ETN_RATE_COUNT(2), ETN_RATE_COUNT(3),
+                                ETN_ORBIT_COUNT, ETN_SPY_FRAME,  ETN_PLAY_FRAME,    ETN_BX_STATUS,     ETN_ERR_PARITY,
+                                ETN_SCRUB_STEP, ETN_SCRUB_PASS,  ETN_PERR_INFO,     ETN_PERR_ORBIT,    ETN_SCRUB,
+                                ETN_PARITY_INJECT, ETN_STATUS,   ETN_IRQ_STATUS};
+      begin();
+      b.start_stream();
+      LoadSpec spec = b.good_load();
+      for (int c = 0; c < ETN_CLASSES; ++c) set_bits(spec.image.data(), 2 * 128 + 18 * c, 18, 0x20000u);
+      refresh_crc(spec.image);
+      b.count_traffic(spec, kParityPlayBase, true);
+
+      // failures of both kinds, a pass and the capture, then a reset in a window
+      b.write(ETN_PARITY_INJECT, ETN_INJECT_ARM | ETN_INJECT(node_row_word(kDepth - 1, 0, 4, 3), 3u));
+      load(b.second_image_, kShadowBase, "injected shadow");
+      swap_next();
+      uint32_t first = 10;
+      uint32_t last = 30;
+      scrub_on(first, last);
+      b.wait_until([&] { return ETN_SCRUB_PASS_OF(b.model_.parity().scrub_pass, b.model_.active_bank()) > 0; },
+                   static_cast<uint64_t>(kPass) * 4 * kParityOrbit * kPhases, "a pass");
+      b.wait_until([&] { uint32_t bx = b.model_.bx(); return bx >= first + 3 && bx <= last - 3; }, 4 * kParityOrbit * kPhases,
+                   "a crossing in the window");
+      b.idle(pick(kPhases));
+      if (b.model_.counters().parity_failures == 0) b.fail("parity_reset: no parity failure before the reset");
+      std::printf("note: parity_reset: %u parity failures, SCRUB_PASS %s before the reset at BX %u\n",
+                  b.model_.counters().parity_failures, hex(b.model_.parity().scrub_pass).c_str(), b.model_.bx());
+      check_records("before reset");
+      idle_port();
+      uint64_t released = 0;
+      std::vector<ReadHandle> reads;
+      b.reset(kResetCycles, [&] {
+        released = b.cycle_;
+        for (uint32_t addr : addrs) {
+          reads.push_back(b.axil_.read(addr, 0));
+          reads.back()->r_hold = 0;
+        }
+      });
+      b.wait_until([&] { return reads.back()->done; }, kAccessLimit, "reads after reset");
+      if (!reads.front()->ar_done || reads.front()->ar_cycle != released)
+        b.fail("parity_reset: the first read after reset was accepted at cycle " + std::to_string(reads.front()->ar_cycle) +
+               ", not in the first cycle " + std::to_string(released));
+      for (const ReadHandle& read : reads) {
+        std::string name = find_reg(read->addr)->name;
+        uint32_t expect = read->addr == ETN_STATUS || read->addr == ETN_IRQ_STATUS ? read->expected : 0;
+        if (read->rdata != expect)
+          b.fail("parity_reset: " + name + " reads " + hex(read->rdata) + " at cycle " + std::to_string(read->ar_cycle) +
+                 " after reset, expected " + hex(expect));
+      }
+      std::printf("note: parity_reset: %zu registers read from cycle %llu, the first after the reset\n", reads.size(),
+                  static_cast<unsigned long long>(reads.front()->ar_cycle));
+
+      // after the reset the steps start again from 0
+      begin();
+      load(b.image_, kImageBase, "model after the reset");
+      b.set_run(true);
+      b.start_stream();
+      scrub_on(first, last);
+      run_for(2 * kParityOrbit);
+      quiet_counts(0);
+      end_run();
+    }
+
+    // ===========================================================================
+    // PARITY_INJECT end to end
+    // ===========================================================================
+    void test_inject() {
+      begin();
+      b.irq_check_ = true;
+
+      // ARM kept by a LOAD that is ignored, taken by a PARAM load
+      load(b.image_, kImageBase, "clean model");
+      LoadSpec spec = spec_of(b.second_image_, kShadowBase, "load with a second LOAD and an injection written in it");
+      b.begin_load(spec);
+      b.wait_until([&] { return b.mem_.loader_beats() >= 20; }, kLoadLimit, "first beats");
+      uint32_t word = node_row_word(kDepth - 1, 0, 2, kPass / 2 + 1);
+      arm(word, 0x5u);
+      b.command(ETN_CTRL_LOAD);
+      b.finish_load();
+      if (!(b.read(ETN_PARITY_INJECT) & ETN_INJECT_ARM)) b.fail("parity_inject: ARM cleared by an ignored LOAD");
+      LoadSpec param = spec_of(b.image_, kImageBase + 8, "PARAM load with ARM set");
+      b.load(param);
+      if (b.read(ETN_PARITY_INJECT) & ETN_INJECT_ARM) b.fail("parity_inject: ARM still set after a PARAM load");
+
+      // injection into a node row of the last level, found by scrubbing
+      arm(word, 0x5u);
+      b.set_run(false);
+      load(b.image_, kReloadBase, "injected load");
+      b.wait_activation();
+      if (b.read(ETN_PARITY_INJECT) & ETN_INJECT_ARM) b.fail("parity_inject: ARM still set after the injected load");
+      int bank = b.model_.active_bank();
+      b.write(ETN_IRQ_ENABLE, ETN_IRQ_PERR);
+      b.set_run(true);
+      b.start_stream();
+      scrub_on(0, kParityOrbit / 2);
+      b.wait_until([&] { return b.model_.counters().parity_failures > 2; },
+                   static_cast<uint64_t>(kPass) * 4 * kParityOrbit * kPhases, "failures of the injected row");
+      quiet_counts(b.rw_[ETN_SCRUB]);
+      if (!b.irq_) b.fail("parity_inject: irq low with PERR set and enabled");
+      uint32_t info = b.read(ETN_PERR_INFO);
+      if (ETN_PERR_INFO_BANK(info) != static_cast<uint32_t>(bank)) b.fail("parity_inject: PERR_INFO " + hex(info));
+
+      // W1C of PERR at every phase, each read back with the capture
+      for (int phase = 0; phase < kPhases; ++phase) {
+        uint64_t at = b.next_phase0() + 4 * kPhases + static_cast<uint64_t>(phase);
+        write_at(at, ETN_IRQ_STATUS, ETN_IRQ_PERR);
+        read_at(at + 3, ETN_IRQ_STATUS);
+        read_at(at + 5, ETN_PERR_INFO);
+        run_for(1 + static_cast<int64_t>(pick(3)));
+      }
+
+      // a word outside the node rows injects nothing, and two reloads clear
+      // the sticky bits of both banks at their commits
+      arm(static_cast<uint32_t>(leaf_row_word(b.shape_) + 3), 0xFFu);
+      b.set_run(false);
+      load(b.second_image_, kShadowBase, "load with a leaf row injected");
+      b.wait_activation();
+      b.set_run(true);
+      run_for(kParityOrbit);
+      read_parity(false);
+      b.set_run(false);
+      load(b.image_, kImageBase, "clean reload of the injected bank");
+      b.wait_activation();
+      b.set_run(true);
+      b.idle(4);
+      uint32_t status = b.read(ETN_STATUS);
+      if (status & (ETN_STATUS_PERR0 | ETN_STATUS_PERR1))
+        b.fail("parity_inject: STATUS " + hex(status) + " after reloading both banks, expected PERR0 and PERR1 clear");
+      uint32_t count = b.read(ETN_ERR_PARITY);
+      run_for(kParityOrbit);
+      settle();
+      if (b.read(ETN_ERR_PARITY) != count) b.fail("parity_inject: ERR_PARITY moved after the clean reloads");
+      quiet_counts(0);
+      end_run();
+      b.irq_report("parity_inject");
+    }
+
+    // ===========================================================================
+    // Crossings of an invalid bank
+    // ===========================================================================
+    void test_invalid() {
+      begin();
+      for (int bank = 0; bank < 2; ++bank)
+        for (int level = 0; level < kDepth; ++level) flip(bank, level % ETN_ENGINES, level, level, 0, level % kNodeStates);
+      scrub_on(0, kParityOrbit - 1);
+      b.set_run(true);
+      b.start_stream();
+      run_for(3 * kParityOrbit);
+      quiet_counts(b.rw_[ETN_SCRUB]);
+      if (b.read(ETN_ERR_PARITY) != 0) b.fail("parity_invalid: ERR_PARITY counted before the first load");
+
+      // the first load, injected, targets bank 1 while crossings take bank 0
+      arm(node_row_word(0, 0, 5, 0), 1u);
+      LoadSpec spec = spec_of(b.image_, kImageBase, "first load, injected");
+      b.begin_load(spec);
+      while (b.load_running_) {
+        if (b.axil_.reads_idle()) b.axil_.read(ETN_ERR_PARITY);
+        step();
+      }
+      b.wait_activation();
+      settle();
+      for (const Record& r : records)
+        if (r.cycle0 < b.commit_cycle_ && r.defined) b.fail("parity_invalid: MODEL set before the first commit");
+      run_for(kParityOrbit);
+      settle();
+      if (b.read(ETN_ERR_PARITY) == 0) b.fail("parity_invalid: no failure counted after the injected commit");
+
+      // a load of the shadow: its bank is invalid and scrub crossings take A
+      int active = b.model_.active_bank();
+      LoadSpec shadow = spec_of(b.partner_image_, kPartnerBase, "load of the shadow");
+      uint64_t from = b.cycle_;
+      b.load(shadow);
+      settle();
+      for (const Record& r : records)
+        if (r.cycle0 > from && r.cycle0 < b.commit_cycle_ && r.bank != active)
+          b.fail("parity_invalid: crossing of cycle 0 " + std::to_string(r.cycle0) + " took the shadow during its load");
+      end_run();
+    }
+
+    // ===========================================================================
+    // Windows, writes at every phase and a reset in a window
+    // ===========================================================================
+    struct ScrubWrite {
+      uint64_t cycle;
+      uint32_t value;
+    };
+    std::vector<ScrubWrite> scrub_writes;
+
+    AxilWrite scrub_at(uint64_t cycle, uint32_t value) {
+      AxilWrite written = write_at(cycle, ETN_SCRUB, value);
+      scrub_writes.push_back({written.write_cycle, value});
+      return written;
+    }
+
+    uint32_t scrub_in_force(uint64_t c0) const {
+      uint32_t value = 0;
+      for (const ScrubWrite& write : scrub_writes)
+        if (write.cycle < c0) value = write.value;
+      return value;
+    }
+
+    void scrub_now(uint32_t value) { scrub_at(b.cycle_ + b.write_lag() + kWriteDelay + 2, value); }
+
+    static bool inside(uint32_t value, uint32_t bx) {
+      uint32_t first = value & 0xFFFu;
+      uint32_t last = (value >> 16) & 0xFFFu;
+      return (value & ETN_SCRUB_EN) && (first <= last ? bx >= first && bx <= last : bx >= first || bx <= last);
+    }
+
+    // Cycle 0 of the first crossing at least three ahead whose BX and the
+    // next one's pass the test
+    uint64_t crossing_ahead(const std::function<bool(uint32_t, uint32_t)>& wanted) const {
+      uint64_t c0 = b.next_phase0() + 3 * kPhases;
+      uint32_t bx = (b.model_.bx() + 4) % kParityOrbit;
+      for (uint32_t n = 0; n < 2 * kParityOrbit; ++n, c0 += kPhases, bx = (bx + 1) % kParityOrbit)
+        if (wanted(bx, (bx + 1) % kParityOrbit)) return c0;
+      throw std::logic_error("no crossing of the kind ahead");
+    }
+
+    void check_windows(uint64_t after) {
+      uint64_t compared = 0;
+      for (const Record& r : records) {
+        if (r.cycle0 <= after || !r.have_word) continue;
+        uint32_t value = scrub_in_force(r.cycle0);
+        uint32_t bx = static_cast<uint32_t>(Checker::field(r.word, kBxLsb, 12));
+        bool want = inside(value, bx) && !Checker::field(r.word, kPlayBit, 1);
+        bool seen = Checker::field(r.word, kStatusLsb, 3) == etn::kStatusScrub;
+        ++compared;
+        if (seen != want)
+          fault("crossing of cycle 0 " + std::to_string(r.cycle0) + " at BX " + std::to_string(bx) + ": STATUS " +
+                (seen ? "SCRUB" : "not SCRUB") + ", SCRUB " + hex(value) + " in force gives " + (want ? "SCRUB" : "not"));
+      }
+      std::printf("note: parity_window: %llu words against the SCRUB writes in force at their cycle 0\n",
+                  static_cast<unsigned long long>(compared));
+    }
+
+    void test_window() {
+      begin();
+      load(b.image_, kImageBase, "model");
+      b.set_run(true);
+      b.start_stream();
+      run_for(5);
+      uint64_t checked_from = b.cycle_;
+      scrub_at(b.next_phase0() + 3 * kPhases + 4, ETN_SCRUB_EN | ETN_SCRUB_WINDOW(kParityOrbit - 6, 4));
+      run_for(2 * kParityOrbit);
+
+      // EN, then the window, written at every phase of cycle 0 to 9 of a
+      // crossing whose next one changes by it
+      for (int phase = 0; phase < kPhases; ++phase) {
+        uint32_t value = scrub_in_force(UINT64_MAX);
+        uint64_t c0 = crossing_ahead([&](uint32_t, uint32_t next) { return inside(value, next); });
+        scrub_at(c0 + static_cast<uint64_t>(phase), value ^ ETN_SCRUB_EN);
+        run_for(2);
+        scrub_now(value);
+        run_for(1);
+      }
+      for (int phase = 0; phase < kPhases; ++phase) {
+        uint32_t value = scrub_in_force(UINT64_MAX);
+        uint32_t target = 0;
+        uint64_t c0 = crossing_ahead([&](uint32_t, uint32_t next) {
+          target = next;
+          return !inside(value, next);
+        });
+        scrub_at(c0 + static_cast<uint64_t>(phase), ETN_SCRUB_EN | ETN_SCRUB_WINDOW(target, (target + 2) % kParityOrbit));
+        run_for(4);
+        scrub_now(value);
+        run_for(1);
+      }
+      run_for(kParityOrbit);
+
+      // swap at BX 0 inside the wrapping window
+      load(b.partner_image_, kPartnerBase, "shadow model");
+      scrub_now(ETN_SCRUB_EN | ETN_SCRUB_WINDOW(kParityOrbit - 3, 2));
+      uint32_t orbit = b.next_orbit();
+      b.swap_at(orbit);
+      uint64_t boundary = b.next_boundary();
+      b.wait_swap();
+      settle();
+      check_windows(checked_from);
+      bool found = false;
+      for (const Record& r : records)
+        if (r.cycle0 == boundary) {
+          found = true;
+          if (!r.scrub) b.fail("parity_window: the BX 0 crossing of the swap is not a scrub crossing");
+          int a = b.model_.active_bank();
+          if (r.bank != a && r.bank != 1 - a) b.fail("parity_window: bank of the BX 0 crossing");
+        }
+      if (!found) b.fail("parity_window: no word of the swap boundary crossing");
+
+      // reset in a crossing of the window, the scrub registers read in the
+      // first cycle after it
+      b.wait_until([&] { return b.model_.bx() == kParityOrbit - 2 && b.model_.phase() == 3; }, 2 * kParityOrbit * kPhases,
+                   "a crossing in the window");
+      check_records("before reset");
+      idle_port();
+      std::vector<ReadHandle> reads;
+      b.reset(3, [&] {
+        for (uint32_t addr : {ETN_SCRUB, ETN_SCRUB_STEP, ETN_SCRUB_PASS, ETN_ERR_PARITY, ETN_PERR_INFO}) {
+          reads.push_back(b.axil_.read(addr, 0));
+          reads.back()->r_hold = 0;
+        }
+      });
+      b.wait_until([&] { return reads.back()->done; }, kAccessLimit, "reads after reset");
+      for (const ReadHandle& read : reads)
+        if (read->rdata != 0)
+          b.fail("parity_window: " + std::string(find_reg(read->addr)->name) + " reads " + hex(read->rdata) + " after reset");
+      scrub_writes.push_back({b.cycle_ - 1, 0});
+      begin();
+      load(b.image_, kImageBase, "model after the reset");
+      b.set_run(true);
+      b.start_stream();
+      uint64_t relocked = b.cycle_;
+      run_for(kParityOrbit + 5);
+      settle();
+      check_windows(relocked);
+      end_run();
+    }
+
+    // ===========================================================================
+    // Random run
+    // ===========================================================================
+    enum Kind {
+      kShadowFlips, kInjectedLoads, kCleanLoads, kSwaps, kWindows, kScrubOff, kPerrClears, kCounterClears, kResets,
+      kRunChanges, kEventFailures, kScrubFailures, kPasses, kKinds
+    };
+    std::array<uint64_t, kKinds> done{};
+
+    void random_flip() {
+      int shadow = 1 - b.model_.active_bank();
+      if (!b.model_.bank_valid(shadow) || b.model_.load_running()) return;
+      // scrub crossings of the shadow stop first, so that one is never in flight
+      uint32_t saved = b.rw_[ETN_SCRUB];
+      if (saved & ETN_SCRUB_EN) scrub_off();
+      int level = static_cast<int>(pick(kDepth));
+      flip(shadow, static_cast<int>(pick(ETN_ENGINES)), level, static_cast<int>(pick(kSlotsPerCrossing)),
+           static_cast<int>(pick(1u << level)), static_cast<int>(pick(kNodeStates)));
+      if (saved & ETN_SCRUB_EN) b.write(ETN_SCRUB, saved);
+      ++done[kShadowFlips];
+    }
+
+    void random_load() {
+      const std::vector<uint8_t>* sources[] = {&b.image_, &b.second_image_, &b.partner_image_};
+      const uint32_t bases[] = {kImageBase, kShadowBase, kPartnerBase, kReloadBase};
+      bool injected = chance(50);
+      if (injected) {
+        int level = static_cast<int>(pick(kDepth));
+        uint32_t word = chance(85) ? node_row_word(level, static_cast<int>(pick(kGroups)),
+                                                   static_cast<int>(pick(kSlotsPerCrossing)),
+                                                   static_cast<int>(pick(1u << level)))
+                                   : static_cast<uint32_t>(pick(static_cast<uint64_t>(b.shape_.words())));
+        arm(word, static_cast<uint32_t>(1 + pick(255)));
+      }
+      if (chance(30)) b.set_run(false);
+      b.load(spec_of(*sources[pick(3)], bases[pick(4)], injected ? "random injected load" : "random load"));
+      if (b.model_.activating()) b.wait_activation();
+      ++done[injected ? kInjectedLoads : kCleanLoads];
+      b.write(ETN_IRQ_ENABLE, ETN_IRQ_PERR | ETN_IRQ_LOAD_DONE);
+      if (!(b.rw_[ETN_CTRL] & ETN_CTRL_RUN)) b.set_run(true);
+    }
+
+    void random_window() {
+      uint32_t first = static_cast<uint32_t>(pick(kParityOrbit));
+      uint32_t last = static_cast<uint32_t>(pick(kParityOrbit));
+      b.write(ETN_SCRUB, ETN_SCRUB_EN | ETN_SCRUB_WINDOW(first, last));
+      ++done[kWindows];
+    }
+
+    void test_random() {
+      begin();
+      b.irq_check_ = true;
+      check_trig = false;
+      load(b.image_, kImageBase, "first model");
+      b.write(ETN_IRQ_ENABLE, ETN_IRQ_PERR | ETN_IRQ_LOAD_DONE);
+      b.set_run(true);
+      b.start_stream();
+      uint64_t begin_cycle = b.cycle_;
+      uint64_t length = b.options_.crossings * kPhases;
+      while (b.cycle_ - begin_cycle < length) {
+        run_for(1 + static_cast<int64_t>(pick(3 * kParityOrbit)));
+        b.idle(pick(kPhases));
+        idle_port();
+        switch (pick(12)) {
+          case 0:
+          case 1: random_flip(); break;
+          case 2:
+          case 3: random_load(); break;
+          case 4:
+            if (b.model_.bank_valid(1 - b.model_.active_bank())) {
+              swap_next();
+              ++done[kSwaps];
+            }
+            break;
+          case 5:
+          case 6: random_window(); break;
+          case 7:
+            scrub_off();
+            ++done[kScrubOff];
+            break;
+          case 8:
+            b.write(ETN_IRQ_STATUS, ETN_IRQ_PERR);
+            ++done[kPerrClears];
+            break;
+          case 9:
+            b.write(ETN_ERR_PARITY, 0);
+            ++done[kCounterClears];
+            break;
+          case 10:
+            b.set_run(!(b.rw_[ETN_CTRL] & ETN_CTRL_RUN));
+            ++done[kRunChanges];
+            break;
+          default:
+            if (chance(25)) {
+              check_records("before reset");
+              b.reset(2 + static_cast<int>(pick(8)));
+              ++done[kResets];
+              begin();
+              b.write(ETN_IRQ_ENABLE, ETN_IRQ_PERR | ETN_IRQ_LOAD_DONE);
+              load(b.image_, kImageBase, "model after a reset");
+              b.set_run(true);
+              b.start_stream();
+            } else {
+              read_parity(false);
+            }
+            break;
+        }
+      }
+      end_run();
+      for (const Record& r : records) {
+        if (r.perr && r.scrub) ++done[kScrubFailures];
+        if (r.perr && !r.scrub) ++done[kEventFailures];
+        if (r.scrub && r.defined && (r.step & (kPass - 1)) == kPass - 1) ++done[kPasses];
+      }
+      const char* const names[kKinds] = {"shadow flips", "injected loads", "clean loads", "swaps", "windows",
+                                         "scrub stops", "PERR clears", "ERR_PARITY clears", "resets", "RUN changes",
+                                         "event failures", "scrub failures", "passes"};
+      std::string counts;
+      std::string missed;
+      for (int kind = 0; kind < kKinds; ++kind) {
+        counts += std::string(kind ? ", " : "") + std::to_string(done[static_cast<size_t>(kind)]) + " " + names[kind];
+        if (!done[static_cast<size_t>(kind)]) missed += std::string(missed.empty() ? "" : ", ") + names[kind];
+      }
+      std::printf("note: parity_random: %s\n", counts.c_str());
+      b.irq_report("parity_random");
+      if (!missed.empty()) b.fail("parity_random: no " + missed + ", the case was not exercised");
+    }
+  };
+
+  struct Unhook {
+    Bench& bench;
+    ~Unhook() { bench.after_cycle_ = nullptr; }
+  } unhook{*this};
+  ParityScenario scenario(*this);
+  const std::string& name = options_.test;
+  if (name == "parity_flip") scenario.test_flip();
+  else if (name == "parity_scrub") scenario.test_scrub();
+  else if (name == "parity_shadow") scenario.test_shadow();
+  else if (name == "parity_play") scenario.test_play();
+  else if (name == "parity_swap_pass") scenario.test_swap_pass();
+  else if (name == "parity_reset") scenario.test_reset();
+  else if (name == "parity_inject") scenario.test_inject();
+  else if (name == "parity_invalid") scenario.test_invalid();
+  else if (name == "parity_window") scenario.test_window();
+  else if (name == "parity_random") scenario.test_random();
+  else throw std::invalid_argument("no parity scenario '" + name + "'");
+  if (scenario.faults > kWordReports) fail(name + ": " + std::to_string(scenario.faults) + " faults in all");
+  if (checker_.unsure()) fail(name + ": " + std::to_string(checker_.unsure()) + " words with a flip in flight");
+}
+
+}  // namespace etna_tb
