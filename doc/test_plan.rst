@@ -655,6 +655,29 @@ meet_reset_access        etn_bank_cover        register write accepted in the fi
                                                due
 meet_abort_swap          etn_bank_cover        CTRL write with ABORT and SWAP accepted while a
                                                swap is pending
+parity_event_failure     etn_parity_cover      parity failure of an event crossing at the
+                                               decision
+parity_scrub_failure     etn_parity_cover      parity failure of a scrub crossing
+parity_pass              etn_parity_cover      scrub pass counted
+parity_inject_take       etn_parity_cover      LOAD takes PARITY_INJECT with ARM set
+meet_scrub_write_cycle0  etn_parity_cover      SCRUB changed by a write in cycle 0 of a
+                                               crossing
+meet_load_scrub_cycle0   etn_parity_cover      LOAD in cycle 0 of a scrub crossing, and the
+                                               load then waits
+meet_load_scrub_flight   etn_parity_cover      LOAD accepted while a scrub crossing is in
+                                               flight, and the load then waits
+meet_swap_scrub          etn_parity_cover      swap in cycle 0 of a scrub crossing
+meet_activation_scrub    etn_parity_cover      activation in cycle 0 of a scrub crossing
+meet_swap_bx0_wrap       etn_parity_cover      swap at BX 0 with a scrub crossing there, in a
+                                               window that wraps
+meet_play_window         etn_parity_cover      playback becomes the source in a crossing of
+                                               the window
+meet_stream_window       etn_parity_cover      the stream becomes the source again in a
+                                               crossing of the window
+meet_inject_load         etn_parity_cover      PARITY_INJECT armed during a load
+meet_perr_w1c            etn_parity_cover      W1C of PERR written in the cycle after a
+                                               failure is decided
+meet_reset_window        etn_parity_cover      reset in a crossing of the window
 ======================== ===================== ============================================
 
 The reset points start in the last cycle before reset, so the power-on reset,
@@ -932,3 +955,137 @@ at its boundary because the shadow is not valid (cause TARGET) cannot be
 reached through the registers, as section 12.4 gives, so no run reaches it, it
 has no cover point and its arm is excluded (section 7.2). A commit in the
 boundary cycle cannot occur and has no cover point either.
+
+9. Parity scrubbing
+===================
+
+9.1 Checks
+----------
+
+The parity runs are in dv/tb/parity_tests.cpp and in the parity section of
+dv/tests/tests.txt. A node word is flipped through a backdoor into the node
+RAM and, in the same gap between two cycles, in the reference model. A flip
+is made only while no crossing of its bank is between its cycle 0 and its
+cycle T_SCORE, so that the cycle of the read cannot decide the outcome. A word
+that the model still marks as read during a flip fails the run.
+
+Besides the compare of every word and register read with the model, each
+run keeps its own account of the tables of both banks: the image of each
+commit, the nodes that its PARITY_INJECT wrote with the parity bit inverted,
+and every flip since. The loader's parity bit is computed from bits 12 to 0
+of the image field. Every released word with MODEL set is walked through
+these tables in the testbench, following the node words as read, so a flip of
+a feature or cut bit moves the path below it. The walk gives the PERR classes
+(the class of each slot with a node read of odd parity), the scores and the
+class bits, which must equal the word. At PRESCALE 1 with RUN set, the trigger
+bits of a valid crossing must be its class bits less its PERR bits. A scrub
+crossing is walked on the path of its step, level l taking bit l of the step.
+The run also counts the scrub words of each bank since its last commit or
+reset, which gives the step of each scrub word and the pass counts, compared
+with SCRUB_STEP and SCRUB_PASS at quiet points where scrubbing is off and
+every scrub crossing has been released.
+
+The common word checker compares PERR in every word of every run. A run that
+neither flips a node nor loads with ARM set must show PERR clear in every
+word. In every run a word with PERR set must have MODEL set and its trigger
+bits clear in its PERR classes.
+
+9.2 Runs
+--------
+
+The runs are given in the following table. Orbits are 40 crossings long.
+
+====================== =============== ========= ================================================
+Run                    Builds          Crossings Case
+====================== =============== ========= ================================================
+parity_flip            F64_E16_D6_C4,  800,      flips at every level of both banks, two trees a
+                       F16_E4_D4_C1,   1,200,    level, at the node the events visit most, made in
+                       F32_E5_D5_C2,   1,200,    each bank while it is the shadow or before the
+                       F64_E16_D8_C4   800       lock; a double flip that parity misses; images
+                                                 with bits 15 to 13 of every node field set at
+                                                 random. Each flip must be read by event crossings
+parity_scrub           F64_E16_D6_C4,  400,      level 0 of two trees always goes left, and flips
+                       F16_E4_D4_C1,   400,      in their right halves, the rightmost node of the
+                       F32_E5_D5_C2,   400,      last level among them, are read by no event. Each
+                       F64_E16_D8_C4,  600,      must be found by a scrub step of the first pass,
+                       F64_E4_D4_C4    400       and PERR_INFO and PERR_ORBIT must capture the
+                                                 first failing scrub word
+parity_shadow_f16      F16_E4_D4_C1    600       flips in a valid shadow with a swap pending 1,000
+                                                 orbits ahead, found by scrub crossings of the
+                                                 shadow before the swap; then a LOAD of the shadow
+                                                 in cycle 0 of a scrub crossing that takes it, and
+                                                 one while such a crossing is in flight, each
+                                                 starting in cycle T_SCORE + 1 of it, with no
+                                                 scrub crossing of the shadow during the loads
+parity_play_f16        F16_E4_D4_C1    800       two playback frames of 127 lines each with the
+                                                 window enabled: no playback crossing is a scrub
+                                                 crossing, scrub crossings before and after, the
+                                                 steps unchanged across the playback
+parity_swap_pass_f16   F16_E4_D4_C1    800       three swaps inside passes, SCRUB_STEP read at
+                                                 b - 1 and b + 1 and SCRUB_PASS at b + 3 of each
+                                                 boundary b; a bank failing in every crossing is
+                                                 swapped out and reloaded by a LOAD 20 cycles after
+                                                 the boundary, with a W1C of PERR in the cycle
+                                                 after its last decision: the sticky bit stays set
+                                                 until the commit and clears at it
+parity_reset_f16       F16_E4_D4_C1    600       every counter moved, event and scrub failures and
+                                                 a pass, then a reset in a crossing of the window
+                                                 and every counter, ERR_PARITY, SCRUB_STEP,
+                                                 SCRUB_PASS, PERR_INFO, PERR_ORBIT, SCRUB and
+                                                 PARITY_INJECT read from the first cycle after it
+parity_inject_f16      F16_E4_D4_C1    800       ARM kept by an ignored LOAD, taken by a PARAM
+                                                 load; an injected row of the last level found by
+                                                 scrubbing, with ERR_PARITY, the PERR bit, ``irq``,
+                                                 PERR_INFO and PERR_ORBIT; W1C of PERR at every
+                                                 phase; a leaf row named, which injects nothing;
+                                                 reloads that clear both sticky bits
+parity_invalid_f16     F16_E4_D4_C1    400       flips in both banks before any load, scrubbing on
+                                                 before the lock, the first load injected: no
+                                                 failure counted before its commit; a shadow load
+                                                 during which no crossing takes the shadow
+parity_window_f16      F16_E4_D4_C1    600       a window that wraps, EN and then the window
+                                                 written at every phase of a crossing whose next
+                                                 one changes by it, a swap at BX 0 inside a
+                                                 wrapping window, a reset in a crossing of the
+                                                 window with the scrub registers read in the first
+                                                 cycle after it; every word's status against the
+                                                 SCRUB value in force at its cycle 0
+parity_random_f16,     F16_E4_D4_C1,   20,000    flips of the shadow, injected and clean loads,
+parity_random          F64_E16_D6_C4             swaps, windows, scrub stops, W1C of PERR,
+                                                 ERR_PARITY clears, RUN changes and resets at
+                                                 random times, with ``irq`` checked in every cycle
+====================== =============== ========= ================================================
+
+The random runs fail when a kind of action, event failures, scrub failures
+or a pass did not occur. They are swept over seeds with ``make sweep
+SEEDS=1-20 SWEEP_RUNS='^parity_random(_f16)?$' SWEEP_BUILDS='own
+F16_E4_D4_C1'``.
+
+The parity runs use builds that the list already makes, so they add run
+time only.
+
+9.3 Cover points
+----------------
+
+The cover points of parity are the parity_* rows of section 7.3 and the meet_*
+rows of etn_parity_cover, one for each meeting of section 13.6 of the
+interface specification that can occur. They are bound into the top level
+and read the scrub registers, the step counts, the bank control and the
+failure and pass pulses of the decision. A scrub crossing is seen as its
+step count moving in cycle 1. The two LOAD points count a LOAD that is then
+made to wait, which does not by itself show that the crossing took the
+shadow, and the runs of section 9.2 check that outcome. The W1C of PERR is
+followed at the AXI4-Lite pins, as in etn_bank_cover. A commit into a bank
+with a failure of that bank in flight cannot occur and has no cover point.
+
+9.4 Open points
+---------------
+
+Section 13.3 of the interface specification gives the leaf read by a scrub
+crossing as leaf STEP, while level l takes bit l of the step as its branch,
+which by section 5.2 reaches the leaf whose index is the step with its DEPTH
+bits reversed. The runs and the model follow the branch rule.
+
+A flip of the active bank under traffic always meets crossings in flight, so
+the runs flip the active bank only before the lock and reach it otherwise
+through loads with PARITY_INJECT.
