@@ -39,6 +39,8 @@ mkdir -p "$out"
     ls rtl/etn_*_if.sv rtl/*.sv rtl/sva/*.sv
   fi
   if [[ -f dv/macros/macros.f ]]; then cat dv/macros/macros.f; else ls dv/macros/*.sv; fi
+  # node backdoor of the C++ tests, bound into the RAM wrappers
+  echo dv/tb/etn_ram_backdoor.sv
   if [[ ${COVERAGE:-0} == 1 ]]; then cat dv/cover/etn_cover.f; fi
 } | awk 'NF && !seen[$0]++' > "$out/sources.f"
 sources=(-f "$out/sources.f")
