@@ -197,7 +197,15 @@ void Bench::add_parity_tests(std::map<std::string, void (Bench::*)()>& tests) {
 
 void Bench::flip_node(int bank, int engine, int level, int row, int bit) {
 #ifdef ETN_NODE_BACKDOOR
-  node_backdoor_flip(*top_, bank, engine, level, row, bit);
+  etn::NodeBackdoor nodes;
+  int before = nodes.read(engine, level, bank, row);
+  if (!nodes.flip(engine, level, bank, row, bit))
+    throw std::runtime_error("node backdoor: no node word at engine " + std::to_string(engine) + ", level " +
+                             std::to_string(level) + ", bank " + std::to_string(bank) + ", row " + std::to_string(row));
+  int after = nodes.read(engine, level, bank, row);
+  if (after != (before ^ (1 << bit)))
+    fail("node backdoor: word " + hex(static_cast<uint32_t>(before)) + " reads " + hex(static_cast<uint32_t>(after)) +
+         " after a flip of bit " + std::to_string(bit));
   model_.flip_node(bank, engine, level, row, bit);
   checker_.allow_parity_faults();
 #else
@@ -274,6 +282,7 @@ void Bench::test_parity() {
     uint64_t words_unsure = 0;
     uint64_t trig_checked = 0;
     uint64_t faults = 0;
+    uint64_t ram_words = 0;
 
     // ---------------------------------------------------------------------------
     // Choices and waits
@@ -346,6 +355,7 @@ void Bench::test_parity() {
     bool load(const std::vector<uint8_t>& image, uint32_t base, const std::string& label) {
       b.load(spec_of(image, base, label));
       if (!b.committed_) b.fail(label + ": no commit");
+      if (b.committed_) check_ram(b.model_.load_target(), label);
       return b.committed_;
     }
 
@@ -388,11 +398,12 @@ void Bench::test_parity() {
     void flip(int bank, int engine, int level, int slot, int index, int bit, const std::string& what = "") {
       b.wait_until([&] { return !b.model_.bank_in_flight(bank); }, kFlipWait,
                    "a gap with no crossing of bank " + std::to_string(bank) + " in flight");
-      b.flip_node(bank, engine, level, (slot << level) | index, bit);
       std::vector<Version>& list = versions[static_cast<size_t>(bank)];
+      size_t key = node_key(slot, engine, level, index);
+      if (!list.empty() && list.back().image >= 0) ram_word(bank, engine, level, slot, index, list.back());
+      b.flip_node(bank, engine, level, (slot << level) | index, bit);
       Version next = list.empty() ? Version{0, -1, {}} : list.back();
       next.cycle = b.cycle_ - 1;
-      size_t key = node_key(slot, engine, level, index);
       next.flips[key] ^= static_cast<uint16_t>(1u << bit);
       if (next.flips[key] == 0) next.flips.erase(key);
       list.push_back(next);
@@ -402,10 +413,49 @@ void Bench::test_parity() {
                     static_cast<unsigned long long>(b.cycle_), bank, engine, level, slot, index, bit);
     }
 
+    // The word in the RAM against the image, the loader's parity bit and the
+    // flips made since the commit
+    void ram_word(int bank, int engine, int level, int slot, int index, const Version& version) {
+#ifdef ETN_NODE_BACKDOOR
+      size_t key = node_key(slot, engine, level, index);
+      uint16_t want = stored_word(tables[static_cast<size_t>(version.image)].nodes[key]);
+      auto flip = version.flips.find(key);
+      if (flip != version.flips.end()) want ^= flip->second;
+      int seen = etn::NodeBackdoor().read(engine, level, bank, (slot << level) | index);
+      ++ram_words;
+      if (seen != want)
+        fault("node RAM of bank " + std::to_string(bank) + ", engine " + std::to_string(engine) + ", level " +
+              std::to_string(level) + ", slot " + std::to_string(slot) + ", node " + std::to_string(index) + " holds " +
+              hex(static_cast<uint32_t>(seen)) + ", the image and its parity give " + hex(want));
+#else
+      (void)bank, (void)engine, (void)level, (void)slot, (void)index, (void)version;
+#endif
+    }
+
+    // Every node word of a bank against its last commit and flips
+    void check_ram(int bank, const std::string& label) {
+#ifdef ETN_NODE_BACKDOOR
+      const auto& list = versions[static_cast<size_t>(bank)];
+      if (list.empty() || list.back().image < 0) return;
+      uint64_t before = faults;
+      for (int slot = 0; slot < kSlotsPerCrossing; ++slot)
+        for (int engine = 0; engine < ETN_ENGINES; ++engine)
+          for (int level = 0; level < kDepth; ++level)
+            for (int index = 0; index < (1 << level); ++index) ram_word(bank, engine, level, slot, index, list.back());
+      std::printf("note: %s: %s: node RAM of bank %d against the image, %zu injected words, %llu faults\n",
+                  b.options_.test.c_str(), label.c_str(), bank, list.back().flips.size(),
+                  static_cast<unsigned long long>(faults - before));
+#else
+      (void)bank;
+      (void)label;
+#endif
+    }
+
     // Most visited node of a level in one tree over the first event lines, on
-    // the tables of an image
-    int busy_node(int image, int slot, int engine, int level) const {
-      const ModelTables& t = tables[static_cast<size_t>(image)];
+    // the tables of a bank with the flips made so far
+    int busy_node(int bank, int slot, int engine, int level) const {
+      const Version& version = versions[static_cast<size_t>(bank)].back();
+      const ModelTables& t = tables[static_cast<size_t>(version.image)];
       std::vector<int> visits(static_cast<size_t>(1) << level, 0);
       size_t lines = std::min<size_t>(b.events_.size(), 400);
       for (size_t line = 0; line < lines; ++line) {
@@ -414,7 +464,10 @@ void Bench::test_parity() {
         std::array<int, 64> bins = bins_of(t, features);
         int index = 0;
         for (int l = 0; l < level; ++l) {
-          uint16_t word = t.nodes[node_key(slot, engine, l, index)];
+          size_t key = node_key(slot, engine, l, index);
+          uint16_t word = stored_word(t.nodes[key]);
+          auto flip = version.flips.find(key);
+          if (flip != version.flips.end()) word ^= flip->second;
           index = 2 * index + (bins[static_cast<size_t>((word >> 7) & 0x3F)] > (word & 0x7F) ? 1 : 0);
         }
         ++visits[static_cast<size_t>(index)];
@@ -647,13 +700,12 @@ void Bench::test_parity() {
     // of each flip is the one the events visit most, so that event crossings
     // read it.
     void flip_levels(int bank, int low, int high, int salt) {
-      int image = versions[static_cast<size_t>(bank)].back().image;
       for (int level = low; level <= high; ++level)
         for (int k = 0; k < 2; ++k) {
           int slot = (3 * level + 4 * k + salt) % kSlotsPerCrossing;
           int engine = (level + k * (ETN_ENGINES / 2 + 1) + salt) % ETN_ENGINES;
           if (level == kDepth - 1 && k == 1) engine = ETN_ENGINES - 1;
-          int index = busy_node(image, slot, engine, level);
+          int index = busy_node(bank, slot, engine, level);
           int bit = static_cast<int>(pick(kNodeStates));
           flip(bank, engine, level, slot, index, bit,
                "bank " + std::to_string(bank) + " level " + std::to_string(level) + " engine " + std::to_string(engine) +
@@ -682,9 +734,8 @@ void Bench::test_parity() {
       int second = 1 - first;
       load(noisy_nodes(b.partner_image_, b.options_.seed * 3 + 2), kPartnerBase, "partner model in the shadow");
       flip_levels(second, 1, kDepth - 1, 5);
-      int image = versions[static_cast<size_t>(second)].back().image;
       int slot = 7 % kSlotsPerCrossing;
-      int index = busy_node(image, slot, 1 % ETN_ENGINES, kDepth - 1);
+      int index = busy_node(second, slot, 1 % ETN_ENGINES, kDepth - 1);
       flip(second, 1 % ETN_ENGINES, kDepth - 1, slot, index, 0);
       flip(second, 1 % ETN_ENGINES, kDepth - 1, slot, index, 13);
       swap_next();
@@ -925,6 +976,7 @@ void Bench::test_parity() {
       LoadSpec injected_spec = spec_of(b.second_image_, kShadowBase, "injected reload of the shadow");
       b.write(ETN_PARITY_INJECT, ETN_INJECT_ARM | ETN_INJECT(node_row_word(0, 0, 2, 0), 1u));
       b.load(injected_spec);
+      check_ram(b.model_.load_target(), injected_spec.label);
       swap_next();
       run_for(kParityOrbit / 2);
       if (b.model_.active_bank() != failing) b.fail("parity_swap_pass: the injected bank is not active");
@@ -1322,6 +1374,7 @@ void Bench::test_parity() {
       }
       if (chance(30)) b.set_run(false);
       b.load(spec_of(*sources[pick(3)], bases[pick(4)], injected ? "random injected load" : "random load"));
+      if (b.committed_ && chance(20)) check_ram(b.model_.load_target(), "random load");
       if (b.model_.activating()) b.wait_activation();
       ++done[injected ? kInjectedLoads : kCleanLoads];
       b.write(ETN_IRQ_ENABLE, ETN_IRQ_PERR | ETN_IRQ_LOAD_DONE);
