@@ -1099,6 +1099,7 @@ void Bench::test_parity() {
       arm(word, 0x5u);
       b.command(ETN_CTRL_LOAD);
       b.finish_load();
+      check_ram(b.model_.load_target(), spec.label);
       if (!(b.read(ETN_PARITY_INJECT) & ETN_INJECT_ARM)) b.fail("parity_inject: ARM cleared by an ignored LOAD");
       LoadSpec param = spec_of(b.image_, kImageBase + 8, "PARAM load with ARM set");
       b.load(param);
@@ -1122,12 +1123,23 @@ void Bench::test_parity() {
       uint32_t info = b.read(ETN_PERR_INFO);
       if (ETN_PERR_INFO_BANK(info) != static_cast<uint32_t>(bank)) b.fail("parity_inject: PERR_INFO " + hex(info));
 
-      // W1C of PERR at every phase, each read back with the capture
+      // a level 0 row, so that every crossing fails: the W1C of PERR and the
+      // clear of ERR_PARITY written at every phase, each read back
+      arm(node_row_word(0, 0, 1, 0), 1u);
+      b.set_run(false);
+      load(b.second_image_, kShadowBase, "load with a level 0 row injected");
+      b.wait_activation();
+      b.write(ETN_IRQ_ENABLE, ETN_IRQ_PERR);
+      b.set_run(true);
+      run_for(8);
       for (int phase = 0; phase < kPhases; ++phase) {
         uint64_t at = b.next_phase0() + 4 * kPhases + static_cast<uint64_t>(phase);
         write_at(at, ETN_IRQ_STATUS, ETN_IRQ_PERR);
         read_at(at + 3, ETN_IRQ_STATUS);
         read_at(at + 5, ETN_PERR_INFO);
+        at = b.next_phase0() + 4 * kPhases + static_cast<uint64_t>(phase);
+        write_at(at, ETN_ERR_PARITY, 0);
+        read_at(at + 2, ETN_ERR_PARITY);
         run_for(1 + static_cast<int64_t>(pick(3)));
       }
 
