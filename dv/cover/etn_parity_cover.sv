@@ -15,9 +15,9 @@ module etn_parity_cover
     input logic               play_src,
 
     // scrub registers and step counts
-    input logic                  scrub_en,
-    input logic [      BX_W-1:0] scrub_first,
-    input logic [      BX_W-1:0] scrub_last,
+    input logic                scrub_en,
+    input logic [    BX_W-1:0] scrub_first,
+    input logic [    BX_W-1:0] scrub_last,
     input logic [2*STEP_W-1:0] scrub_step,
 
     // loads, banks and injection
@@ -54,7 +54,7 @@ module etn_parity_cover
   logic                step_moved;
   logic                play_src_q;
   logic                inject_arm_q;
-  logic [  BX_W+BX_W:0] scrub_q;
+  logic [ BX_W+BX_W:0] scrub_q;
   logic                scrub_changed;
 
   assign cycle0 = locked && phase == '0;
