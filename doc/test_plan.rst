@@ -1036,9 +1036,11 @@ parity_reset_f16       F16_E4_D4_C1    600       every counter moved, event and 
 parity_inject_f16      F16_E4_D4_C1    800       ARM kept by an ignored LOAD, taken by a PARAM
                                                  load; an injected row of the last level found by
                                                  scrubbing, with ERR_PARITY, the PERR bit, ``irq``,
-                                                 PERR_INFO and PERR_ORBIT; W1C of PERR at every
-                                                 phase; a leaf row named, which injects nothing;
-                                                 reloads that clear both sticky bits
+                                                 PERR_INFO and PERR_ORBIT; on an injected level 0
+                                                 row, which every crossing reads, the W1C of PERR
+                                                 and the clear of ERR_PARITY at every phase; a
+                                                 leaf row named, which injects nothing; reloads
+                                                 that clear both sticky bits
 parity_invalid_f16     F16_E4_D4_C1    400       flips in both banks before any load, scrubbing on
                                                  before the lock, the first load injected: no
                                                  failure counted before its commit; a shadow load
@@ -1061,8 +1063,10 @@ or a pass did not occur. They are swept over seeds with ``make sweep
 SEEDS=1-20 SWEEP_RUNS='^parity_random(_f16)?$' SWEEP_BUILDS='own
 F16_E4_D4_C1'``.
 
-The parity runs use builds that the list already makes, so they add run
-time only.
+After every committed load of these runs, every node word of the loaded
+bank is read through the backdoor and compared with the image, its parity
+bit and the rows that PARITY_INJECT named. The parity runs use builds that
+the list already makes, so they add run time only.
 
 9.3 Cover points
 ----------------
