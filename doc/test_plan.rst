@@ -1063,7 +1063,7 @@ or a pass did not occur. They are swept over seeds with ``make sweep
 SEEDS=1-20 SWEEP_RUNS='^parity_random(_f16)?$' SWEEP_BUILDS='own
 F16_E4_D4_C1'``.
 
-After every committed load of these runs, every node word of the loaded
+At every commit of these runs, every node word of the loaded
 bank is read through the backdoor and compared with the image, its parity
 bit and the rows that PARITY_INJECT named. The parity runs use builds that
 the list already makes, so they add run time only.

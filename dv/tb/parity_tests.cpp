@@ -355,7 +355,6 @@ void Bench::test_parity() {
     bool load(const std::vector<uint8_t>& image, uint32_t base, const std::string& label) {
       b.load(spec_of(image, base, label));
       if (!b.committed_) b.fail(label + ": no commit");
-      if (b.committed_) check_ram(b.model_.load_target(), label);
       return b.committed_;
     }
 
@@ -500,6 +499,7 @@ void Bench::test_parity() {
         int bank = model.load_target();
         versions[static_cast<size_t>(bank)].push_back({c, loading_image, injected(loading_inject)});
         events.push_back({c, bank});
+        check_ram(bank, "commit in cycle " + std::to_string(c));
       }
       if (model.scrub_taken() && model.scrub_bank() >= 0) ++scrubs_taken[static_cast<size_t>(model.scrub_bank())];
 
@@ -976,7 +976,6 @@ void Bench::test_parity() {
       LoadSpec injected_spec = spec_of(b.second_image_, kShadowBase, "injected reload of the shadow");
       b.write(ETN_PARITY_INJECT, ETN_INJECT_ARM | ETN_INJECT(node_row_word(0, 0, 2, 0), 1u));
       b.load(injected_spec);
-      check_ram(b.model_.load_target(), injected_spec.label);
       swap_next();
       run_for(kParityOrbit / 2);
       if (b.model_.active_bank() != failing) b.fail("parity_swap_pass: the injected bank is not active");
@@ -1099,7 +1098,6 @@ void Bench::test_parity() {
       arm(word, 0x5u);
       b.command(ETN_CTRL_LOAD);
       b.finish_load();
-      check_ram(b.model_.load_target(), spec.label);
       if (!(b.read(ETN_PARITY_INJECT) & ETN_INJECT_ARM)) b.fail("parity_inject: ARM cleared by an ignored LOAD");
       LoadSpec param = spec_of(b.image_, kImageBase + 8, "PARAM load with ARM set");
       b.load(param);
@@ -1386,7 +1384,6 @@ void Bench::test_parity() {
       }
       if (chance(30)) b.set_run(false);
       b.load(spec_of(*sources[pick(3)], bases[pick(4)], injected ? "random injected load" : "random load"));
-      if (b.committed_ && chance(20)) check_ram(b.model_.load_target(), "random load");
       if (b.model_.activating()) b.wait_activation();
       ++done[injected ? kInjectedLoads : kCleanLoads];
       b.write(ETN_IRQ_ENABLE, ETN_IRQ_PERR | ETN_IRQ_LOAD_DONE);
