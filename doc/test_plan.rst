@@ -1018,9 +1018,10 @@ parity_shadow_f16      F16_E4_D4_C1    600       flips in a valid shadow with a 
                                                  starting in cycle T_SCORE + 1 of it, with no
                                                  scrub crossing of the shadow during the loads
 parity_play_f16        F16_E4_D4_C1    800       two playback frames of 127 lines each with the
-                                                 window enabled: no playback crossing is a scrub
-                                                 crossing, scrub crossings before and after, the
-                                                 steps unchanged across the playback
+                                                 window enabled, and both source switches in it:
+                                                 no playback crossing is a scrub crossing, scrub
+                                                 crossings before and after, the steps unchanged
+                                                 across the playback
 parity_swap_pass_f16   F16_E4_D4_C1    800       three swaps inside passes, SCRUB_STEP read at
                                                  b - 1 and b + 1 and SCRUB_PASS at b + 3 of each
                                                  boundary b; a bank failing in every crossing is

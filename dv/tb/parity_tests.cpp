@@ -899,7 +899,9 @@ void Bench::test_parity() {
       load(b.image_, kImageBase, "model");
       b.set_run(true);
       b.start_stream();
-      uint32_t window = ETN_SCRUB_EN | ETN_SCRUB_WINDOW(5, 30);
+      // The window wraps and leaves out BX 1 only, so that both source
+      // switches fall in it
+      uint32_t window = ETN_SCRUB_EN | ETN_SCRUB_WINDOW(2, 0);
       b.write(ETN_SCRUB, window);
       run_for(2 * kParityOrbit);
       quiet_counts(window);
@@ -918,8 +920,14 @@ void Bench::test_parity() {
       uint64_t scrub_before = 0;
       uint64_t scrub_after = 0;
       bool seen_play = false;
+      bool last_play = false;
       for (const Record& r : records) {
         bool from_play = r.have_word && Checker::field(r.word, kPlayBit, 1);
+        uint64_t bx = Checker::field(r.word, kBxLsb, 12);
+        if (from_play != last_play && bx == 1)
+          b.fail("parity_play: the source switch at cycle 0 " + std::to_string(r.cycle0) +
+                 " is at BX 1, outside the window, the case was not exercised");
+        last_play = from_play;
         if (from_play) {
           ++played;
           seen_play = true;
