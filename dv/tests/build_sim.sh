@@ -39,6 +39,8 @@ mkdir -p "$out"
     ls rtl/etn_*_if.sv rtl/*.sv rtl/sva/*.sv
   fi
   if [[ -f dv/macros/macros.f ]]; then cat dv/macros/macros.f; else ls dv/macros/*.sv; fi
+  # node backdoor of the C++ tests, bound into the RAM wrappers
+  echo dv/tb/etn_ram_backdoor.sv
   if [[ ${COVERAGE:-0} == 1 ]]; then cat dv/cover/etn_cover.f; fi
 } | awk 'NF && !seen[$0]++' > "$out/sources.f"
 sources=(-f "$out/sources.f")
@@ -61,7 +63,7 @@ verilator --cc --exe --build -j "${SIM_JOBS:-4}" \
   -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
   --Mdir "$out" -o etna_sim \
   "${sources[@]}" \
-  dv/tb/etna_sim.cpp dv/tb/spy_tests.cpp dv/tb/play_tests.cpp dv/tb/mix_tests.cpp dv/tb/cover_tests.cpp dv/tb/bank_tests.cpp dv/tb/axi_mem.cpp dv/tb/axil_master.cpp dv/tb/stream_driver.cpp \
+  dv/tb/etna_sim.cpp dv/tb/spy_tests.cpp dv/tb/play_tests.cpp dv/tb/mix_tests.cpp dv/tb/cover_tests.cpp dv/tb/bank_tests.cpp dv/tb/parity_tests.cpp dv/tb/axi_mem.cpp dv/tb/axil_master.cpp dv/tb/stream_driver.cpp \
   dv/tb/checker.cpp dv/tb/model_image.cpp dv/model/etn_ref_model.cpp dv/model/etn_play_model.cpp dv/model/etn_spy_model.cpp
 
 if [[ $config == F64_E16_D6_C4 ]]; then
