@@ -161,7 +161,24 @@ interface etn_csr_if;
       input play_miss,
       input play_start,
       input play_done,
-      input play_err
+      input play_err,
+      output scrub_en,
+      output scrub_first,
+      output scrub_last,
+      input scrub_step,
+      output inject_arm,
+      output inject_word,
+      output inject_lanes,
+      input inject_take,
+      input perr_valid,
+      input perr_classes,
+      input perr_bank,
+      input perr_scrub,
+      input perr_step,
+      input perr_bx,
+      input perr_orbit,
+      input pass_done,
+      input pass_bank
   );
 
   modport event_in(
