@@ -68,6 +68,8 @@ module etn_bin_bank
   bank_hot_t             bank_valid;
   logic      [TAG_W-1:0] bank_tag   [Banks];
   bank_hot_t             bank_model;
+  bank_hot_t             bank_scrub;
+  logic      [DEPTH-1:0] bank_step  [Banks];
   logic      [WaitW-1:0] start_wait;
   logic                  start_now;
 
@@ -87,12 +89,21 @@ module etn_bin_bank
     end
   end
 
-  // Tag and model bank of the crossing held in each bank
+  // The step on the bus is zero-extended from DEPTH bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [STEP_W-1:0] wr_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wr_step = bin_wr.step;
+
+  // Tag, model bank and scrub step of the crossing held in each bank
   for (genvar b = 0; b < Banks; b++) begin : g_tag
     always_ff @(posedge clk) begin
       if (bank_last[b]) begin
         bank_tag[b]   <= bin_wr.tag;
         bank_model[b] <= bin_wr.model_bank;
+        bank_scrub[b] <= bin_wr.scrub;
+        bank_step[b]  <= wr_step[DEPTH-1:0];
       end
     end
   end
@@ -163,6 +174,22 @@ module etn_bin_bank
     for (int s = 0; s <= DEPTH; s++) stage_model[s] = |(stage_bank[s] & bank_model);
   end
 
+  // Forced branches of a scrub crossing, by the bank select of each level.
+  // This one control path drives the compare of every engine.
+  logic [DEPTH-1:0] level_force;
+  logic [DEPTH-1:0] level_branch;
+
+  always_comb begin
+    for (int l = 0; l < DEPTH; l++) begin
+      level_force[l]  = 1'b0;
+      level_branch[l] = 1'b0;
+      for (int b = 0; b < Banks; b++) begin
+        level_force[l]  = level_force[l] | (stage_bank[l][b] & bank_scrub[b]);
+        level_branch[l] = level_branch[l] | (stage_bank[l][b] & bank_step[b][l]);
+      end
+    end
+  end
+
   // Leaf tag and model bank, read one cycle ahead of the leaf port
   logic [TAG_W-1:0] leaf_tag;
   logic [TAG_W-1:0] leaf_tag_read;
@@ -191,5 +218,8 @@ module etn_bin_bank
   assign bank.start_model_bank = start_model;
   assign bank.level_model_bank = stage_model[DEPTH-1:0];
   assign bank.leaf_model_bank  = leaf_model;
+
+  assign bank.level_force  = level_force;
+  assign bank.level_branch = level_branch;
 
 endmodule : etn_bin_bank

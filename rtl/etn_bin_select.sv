@@ -1,15 +1,21 @@
 // =============================================================================
-// etn_bin_select.sv : one-hot bin select for a node compare
+// etn_bin_select.sv : bin select and parity check of a node word
 // =============================================================================
 
 module etn_bin_select
   import etn_pkg::*;
 #(
-    parameter int FEATURES = DEF_FEATURES
+    parameter int                    FEATURES = DEF_FEATURES,
+    // bits of the checked word that arrive inverted
+    parameter logic [NODE_RAM_W-1:0] INVERTED = '0
 ) (
     input  logic [        FIDX_W-1:0] index,
     input  logic [FEATURES*BIN_W-1:0] bin_values,
-    output logic [         BIN_W-1:0] bin
+    output logic [         BIN_W-1:0] bin,
+
+    // parity check of the node word
+    input  logic [NODE_RAM_W-1:0] check,
+    output logic                  odd
 );
 
   localparam int LaneW = $clog2(LANES);
@@ -19,6 +25,11 @@ module etn_bin_select
 
   logic [Beats-1:0] beat_hot;
   logic [LANES-1:0] lane_hot;
+
+  // The parity tree sits here rather than beside the bank select, because
+  // synthesis merged it into the select and spent some 70 cells a level on
+  // it instead of 13 XOR cells.
+  assign odd = ^(check ^ INVERTED);
 
   // Index decode, beat and lane
   for (genvar k = 0; k < Beats; k++) begin : g_beat_hot

@@ -12,7 +12,8 @@ module etn_engine
     input  logic                        clk,
            etn_bank_if.dst              bank,
            etn_load_if.dst              load,
-    output logic           [LEAF_W-1:0] leaf
+    output logic           [LEAF_W-1:0] leaf,
+    output logic                        fail
 );
 
   localparam logic Group = 1'(ENGINE_ID / ENGINE_GROUP);
@@ -22,15 +23,15 @@ module etn_engine
   // ---------------------------------------------------------------------------
   // Table writes
   // ---------------------------------------------------------------------------
-  logic              load_mine;
-  logic [ DEPTH-1:0] node_we;
-  logic              leaf_we;
-  logic [NODE_W-1:0] node_data;
-  logic [LEAF_W-1:0] leaf_data;
+  logic                  load_mine;
+  logic [     DEPTH-1:0] node_we;
+  logic                  leaf_we;
+  logic [NODE_RAM_W-1:0] node_data;
+  logic [    LEAF_W-1:0] leaf_data;
 
   assign load_mine = load.we && (load.group == Group);
   assign leaf_we   = load_mine && (load.section == SEC_LEAF);
-  assign node_data = load.data[LEAF_W*Lane+:NODE_W];
+  assign node_data = load.data[LEAF_W*Lane+:NODE_RAM_W];
   assign leaf_data = load.data[LEAF_W*Lane+:LEAF_W];
 
   for (genvar l = 0; l < DEPTH; l++) begin : g_node_we
@@ -51,17 +52,21 @@ module etn_engine
     logic [            l:0] path_next;
     logic [MODEL_BANKS-1:0] ram_write;
     logic [MODEL_BANKS-1:0] ram_read;
+    logic                   fail_in;
+    logic                   fail_out;
 
     if (l == 0) begin : g_root
       assign read      = bank.start_valid;
       assign slot      = bank.start_slot;
       assign path      = 1'b0;
       assign read_bank = bank.start_model_bank;
+      assign fail_in   = 1'b0;
     end else begin : g_inner
       assign read      = bank.level_valid[l-1];
       assign slot      = bank.level_slot[l-1];
       assign path      = g_level[l-1].path_next;
       assign read_bank = bank.level_model_bank[l-1];
+      assign fail_in   = g_level[l-1].fail_out;
     end
 
     // Strobes of the one-port RAMs of a deeper level are decoded here, so that
@@ -81,19 +86,23 @@ module etn_engine
         .FEATURES(FEATURES),
         .LEVEL   (l)
     ) u_level (
-        .clk       (clk),
-        .read      (read),
-        .slot      (slot),
-        .path      (path),
-        .read_bank (read_bank),
-        .bin_values(bank.level_bins[l]),
-        .path_next (path_next),
-        .load_we   (node_we[l]),
-        .load_bank (load.bank),
-        .load_row  (load.row[SLOT_W+l-1:0]),
-        .load_data (node_data),
-        .ram_write (ram_write),
-        .ram_read  (ram_read)
+        .clk         (clk),
+        .read        (read),
+        .slot        (slot),
+        .path        (path),
+        .read_bank   (read_bank),
+        .bin_values  (bank.level_bins[l]),
+        .scrub       (bank.level_force[l]),
+        .scrub_branch(bank.level_branch[l]),
+        .path_next   (path_next),
+        .fail_in     (fail_in),
+        .fail_out    (fail_out),
+        .load_we     (node_we[l]),
+        .load_bank   (load.bank),
+        .load_row    (load.row[SLOT_W+l-1:0]),
+        .load_data   (node_data),
+        .ram_write   (ram_write),
+        .ram_read    (ram_read)
     );
   end
 
@@ -144,9 +153,12 @@ module etn_engine
     end
   end
 
+  // The last level registers its failure in the compare cycle, so one more
+  // register puts it beside the leaf
   always_ff @(posedge clk) begin
     leaf_bank <= MODEL_BANKS'(1) << leaf_read_bank;
     leaf      <= leaf_next;
+    fail      <= g_level[DEPTH-1].fail_out;
   end
 
 endmodule : etn_engine

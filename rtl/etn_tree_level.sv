@@ -23,17 +23,23 @@ module etn_tree_level
 
     // compare cycle
     input  logic [FEATURES*BIN_W-1:0] bin_values,
+    input  logic                      scrub,
+    input  logic                      scrub_branch,
     output logic [           LEVEL:0] path_next,
+
+    // parity failure of the slot, earlier levels in and this level out
+    input  logic fail_in,
+    output logic fail_out,
 
     // table writes
     // A level whose banks sit in one-port RAMs takes the bank strobes below
     // instead of load_we and load_bank, and the other levels the reverse.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic              load_we,
-    input logic              load_bank,
+    input logic                  load_we,
+    input logic                  load_bank,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [ AddrW-1:0] load_row,
-    input logic [NODE_W-1:0] load_data,
+    input logic [     AddrW-1:0] load_row,
+    input logic [NODE_RAM_W-1:0] load_data,
 
     // one-port RAM strobes, one-hot by bank
     /* verilator lint_off UNUSEDSIGNAL */
@@ -42,10 +48,13 @@ module etn_tree_level
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic [ AddrW-1:0] read_addr;
-  logic [NODE_W-1:0] node;
-  logic [ BIN_W-1:0] bin;
-  logic              branch;
+  logic [     AddrW-1:0] read_addr;
+  logic [NODE_RAM_W-1:0] node;
+  logic [     BIN_W-1:0] bin;
+  logic [NODE_RAM_W-1:0] check;
+  logic                  odd;
+  logic                  compare;
+  logic                  branch;
 
   // ---------------------------------------------------------------------------
   // Read address
@@ -67,11 +76,20 @@ module etn_tree_level
   // ---------------------------------------------------------------------------
   // Node table
   // ---------------------------------------------------------------------------
+  // Synthesis hands the compare the cut bits of a bank select inverted, so
+  // the parity check takes them inverted as well, which saves an inverter on
+  // each.
+  localparam bit Banked = !node_in_regfile(LEVEL);
+  localparam logic [NODE_RAM_W-1:0] CutBits = NODE_RAM_W'((1 << BIN_W) - 1);
+  localparam logic [NODE_RAM_W-1:0] CheckInverted = Banked ? CutBits : '0;
+
+  assign check = node ^ CheckInverted;
+
   if (node_in_regfile(LEVEL)) begin : g_regfile
     // Both banks in one macro, the bank as the top address bit
     etn_ram_1r1w #(
         .WORDS(MODEL_BANKS << AddrW),
-        .WIDTH(NODE_W)
+        .WIDTH(NODE_RAM_W)
     ) u_nodes (
         .clk  (clk),
         .we   (load_we),
@@ -82,8 +100,8 @@ module etn_tree_level
         .rdata(node)
     );
   end else begin : g_banks
-    logic [MODEL_BANKS-1:0][NODE_W-1:0] bank_node;
-    logic [MODEL_BANKS-1:0]             compare_bank;
+    logic [MODEL_BANKS-1:0][NODE_RAM_W-1:0] bank_node;
+    logic [MODEL_BANKS-1:0]                 compare_bank;
 
     for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
       localparam logic Bank = 1'(b);
@@ -93,7 +111,7 @@ module etn_tree_level
       if ((SLOTS << LEVEL) <= REGFILE_WORDS) begin : g_regfile
         etn_ram_1r1w #(
             .WORDS(SLOTS << LEVEL),
-            .WIDTH(NODE_W)
+            .WIDTH(NODE_RAM_W)
         ) u_nodes (
             .clk  (clk),
             .we   (load_we && (load_bank == Bank)),
@@ -110,7 +128,7 @@ module etn_tree_level
 
         etn_ram_sp #(
             .WORDS(SLOTS << LEVEL),
-            .WIDTH(NODE_W)
+            .WIDTH(NODE_RAM_W)
         ) u_nodes (
             .clk  (clk),
             .ce   (ram_read[b] || ram_write[b]),
@@ -132,7 +150,7 @@ module etn_tree_level
     always_comb begin
       node = '0;
       for (int b = 0; b < MODEL_BANKS; b++) begin
-        node = node | ({NODE_W{compare_bank[b]}} & bank_node[b]);
+        node = node | ({NODE_RAM_W{compare_bank[b]}} & bank_node[b]);
       end
     end
   end
@@ -141,20 +159,35 @@ module etn_tree_level
   // Compare
   // ---------------------------------------------------------------------------
   etn_bin_select #(
-      .FEATURES(FEATURES)
+      .FEATURES(FEATURES),
+      .INVERTED(CheckInverted)
   ) u_select (
-      .index(node[NODE_W-1:BIN_W]),
+      .index     (node[NODE_W-1:BIN_W]),
       .bin_values(bin_values),
-      .bin(bin)
+      .bin       (bin),
+      .check     (check),
+      .odd       (odd)
   );
 
   // Ties go left. The compare is a chain from the least significant bit,
   // which takes fewer cells than the flow's prefix comparator.
   always_comb begin
-    branch = 1'b0;
+    compare = 1'b0;
     for (int i = 0; i < BIN_W; i++) begin
-      branch = (bin[i] && !node[i]) || ((bin[i] == node[i]) && branch);
+      compare = (bin[i] && !node[i]) || ((bin[i] == node[i]) && compare);
     end
+  end
+
+  // The forced branch of a scrub crossing is one AND-OR after the chain
+  assign branch = (scrub && scrub_branch) || (!scrub && compare);
+
+  // ---------------------------------------------------------------------------
+  // Parity check
+  // ---------------------------------------------------------------------------
+  // Only the result of the check is registered, with the failures of the
+  // slot's earlier levels
+  always_ff @(posedge clk) begin
+    fail_out <= fail_in || odd;
   end
 
 endmodule : etn_tree_level

@@ -19,6 +19,8 @@ module etn_bin_bank_sva
     input logic [BANK_W-1:0]            bin_bank,
     input logic [ TAG_W-1:0]            bin_tag,
     input logic                         bin_model_bank,
+    input logic                         bin_scrub,
+    input logic [ DEPTH-1:0]            bin_step,
     input logic [ Banks-1:0][Beats-1:0] beat_we,
     input logic [ Banks-1:0]            bank_last,
 
@@ -34,6 +36,8 @@ module etn_bin_bank_sva
     input logic [DEPTH+1:0][SLOT_W-1:0] stage_slot,
     input logic [  DEPTH:0][ Banks-1:0] stage_bank,
     input logic [DEPTH-1:0]             level_model,
+    input logic [DEPTH-1:0]             level_force,
+    input logic [DEPTH-1:0]             level_branch,
 
     // leaf port
     input logic              leaf_valid,
@@ -102,6 +106,19 @@ module etn_bin_bank_sva
     model_pipe   <= {model_pipe[LeafDelay-2:0], bin_model_bank};
     for (int s = 1; s < LeafStages; s++) slot_pipe[s] <= slot_pipe[s-1];
     for (int s = 1; s < LeafDelay; s++) tag_pipe[s] <= tag_pipe[s-1];
+  end
+
+  // Scrub flag and step of the last-beat writes, delayed to the level
+  // compares of slot 0, which follow the write by StartDelay + 1 + l cycles
+  localparam int ScrubDelay = StartDelay + DEPTH;
+
+  logic [ScrubDelay-1:0]            scrub_pipe;
+  logic [ScrubDelay-1:0][DEPTH-1:0] step_pipe;
+
+  always_ff @(posedge clk) begin
+    scrub_pipe   <= {scrub_pipe[ScrubDelay-2:0], bin_scrub};
+    step_pipe[0] <= bin_step;
+    for (int s = 1; s < ScrubDelay; s++) step_pipe[s] <= step_pipe[s-1];
   end
 
   default clocking cb @(posedge clk);
@@ -200,6 +217,28 @@ module etn_bin_bank_sva
     assert property (settled && stage_valid[l] && stage_slot[l] != '0 |-> $stable(level_model[l]));
   end
 
+  // ---------------------------------------------------------------------------
+  // Forced branches
+  // ---------------------------------------------------------------------------
+  // Level l of a scrub crossing takes bit l of its step in every slot, and an
+  // idle level is never forced.
+  for (genvar l = 0; l < DEPTH; l++) begin : g_force
+    a_force_idle :
+    assert property (!stage_valid[l] |-> !level_force[l]);
+
+    a_force_first :
+    assert property (stage_valid[l] && stage_slot[l] == '0 |-> write_pipe[StartDelay+l]
+        && level_force[l] == scrub_pipe[StartDelay+l]
+        && (!level_force[l] || level_branch[l] == step_pipe[StartDelay+l][l]));
+
+    a_force_held :
+    assert property (settled && stage_valid[l] && stage_slot[l] != '0 |-> $stable(
+        level_force[l]
+    ) && $stable(
+        level_branch[l]
+    ));
+  end
+
   a_model_leaf_held :
   assert property (settled && leaf_valid && leaf_slot != '0 |-> $stable(leaf_model));
 
@@ -230,6 +269,8 @@ bind etn_bin_bank etn_bin_bank_sva #(
     .bin_bank      (bin_wr.bank),
     .bin_tag       (bin_wr.tag),
     .bin_model_bank(bin_wr.model_bank),
+    .bin_scrub     (bin_wr.scrub),
+    .bin_step      (bin_wr.step[DEPTH-1:0]),
     .beat_we       (beat_we),
     .bank_last     (bank_last),
     .bank_valid    (bank_valid),
@@ -241,6 +282,8 @@ bind etn_bin_bank etn_bin_bank_sva #(
     .stage_slot    (stage_slot),
     .stage_bank    (stage_bank),
     .level_model   (bank.level_model_bank),
+    .level_force   (bank.level_force),
+    .level_branch  (bank.level_branch),
     .leaf_valid    (bank.leaf_valid),
     .leaf_slot     (bank.leaf_slot),
     .leaf_tag      (bank.leaf_tag),

@@ -1,5 +1,5 @@
 // =============================================================================
-// etn_engine_sva.sv : engine table write and read address checks
+// etn_engine_sva.sv : engine table write, read address and parity checks
 // =============================================================================
 
 module etn_engine_sva
@@ -20,7 +20,14 @@ module etn_engine_sva
     input logic [SLOT_W-1:0]             start_slot,
     input logic [ DEPTH-1:0]             level_valid,
     input logic [ DEPTH-1:0][SLOT_W-1:0] level_slot,
-    input logic [ DEPTH-1:0]             level_model_bank
+    input logic [ DEPTH-1:0]             level_model_bank,
+
+    // scrub crossings and parity failures
+    input logic [DEPTH-1:0] level_force,
+    input logic [DEPTH-1:0] level_branch,
+    input logic [DEPTH-1:0] leaf_path,
+    input logic             leaf_valid,
+    input logic             fail
 );
 
   localparam logic [SLOT_W-1:0] LastSlot = SLOT_W'(SLOTS - 1);
@@ -69,10 +76,74 @@ module etn_engine_sva
   a_start_slot :
   assert property (start_valid |-> start_slot <= LastSlot);
 
-  for (genvar l = 0; l < DEPTH; l++) begin : g_level
+  for (genvar l = 0; l < DEPTH; l++) begin : g_level_slot
     a_level_slot :
     assert property (level_valid[l] |-> level_slot[l] <= LastSlot);
   end
+
+  // ---------------------------------------------------------------------------
+  // Scrub crossings
+  // ---------------------------------------------------------------------------
+  // Branch bits of the levels, delayed so that row d holds the bits of the
+  // slot whose level compare was d cycles ago. A slot's level k compare lies
+  // l - 1 - k cycles before its level l address.
+  logic [DEPTH-1:0][DEPTH-1:0] branch_line;
+
+  assign branch_line[0] = level_branch;
+
+  always_ff @(posedge clk) begin
+    for (int d = 1; d < DEPTH; d++) branch_line[d] <= branch_line[d-1];
+  end
+
+  // Path of the level l read, level 0 branch first, that the step of a
+  // scrub crossing gives for the slot in the compare cycle of level l - 1
+  logic [DEPTH:1][DEPTH-1:0] step_row;
+
+  always_comb begin
+    for (int l = 1; l <= DEPTH; l++) begin
+      step_row[l] = '0;
+      for (int k = 0; k < l; k++) step_row[l][l-1-k] = branch_line[l-1-k][k];
+    end
+  end
+
+  // The level names are those of the engine that holds this checker
+  for (genvar l = 1; l < DEPTH; l++) begin : g_scrub
+    localparam int Level = l;
+
+    a_scrub_row :
+    assert property (level_valid[l-1] && level_force[l-1]
+        |-> g_level[Level].path == step_row[l][l-1:0]);
+  end
+
+  a_scrub_leaf :
+  assert property (level_valid[DEPTH-1] && level_force[DEPTH-1] |-> leaf_path == step_row[DEPTH]);
+
+  // ---------------------------------------------------------------------------
+  // Parity failures
+  // ---------------------------------------------------------------------------
+  // Odd words read by each level, shifted to the leaf register of their slot,
+  // which follows the level l compare by DEPTH + 1 - l cycles
+  logic [DEPTH-1:0][DEPTH+1:0] odd_line;
+
+  for (genvar l = 0; l < DEPTH; l++) begin : g_odd
+    localparam int Level = l;
+
+    assign odd_line[l][0] = ^g_level[Level].u_level.node;
+
+    always_ff @(posedge clk) begin
+      for (int d = 1; d <= DEPTH + 1; d++) odd_line[l][d] <= odd_line[l][d-1];
+    end
+  end
+
+  logic slot_odd;
+
+  always_comb begin
+    slot_odd = 1'b0;
+    for (int l = 0; l < DEPTH; l++) slot_odd = slot_odd | odd_line[l][DEPTH+1-l];
+  end
+
+  a_fail_with_slot :
+  assert property (leaf_valid |-> fail == slot_odd);
 
 endmodule : etn_engine_sva
 
@@ -88,5 +159,10 @@ bind etn_engine etn_engine_sva #(
     .start_slot      (bank.start_slot),
     .level_valid     (bank.level_valid),
     .level_slot      (bank.level_slot),
-    .level_model_bank(bank.level_model_bank)
+    .level_model_bank(bank.level_model_bank),
+    .level_force     (bank.level_force),
+    .level_branch    (bank.level_branch),
+    .leaf_path       (g_level[DEPTH-1].path_next),
+    .leaf_valid      (bank.leaf_valid),
+    .fail            (fail)
 );

@@ -19,6 +19,22 @@ module etn_engine_tb;
   localparam int LastRead = T_E0 + DEPTH + SLOTS - 2;
 
   typedef logic [FEATURES*BIN_W-1:0] event_bins_t;
+  typedef logic [NODE_RAM_W-1:0] node_word_t;
+
+  // Node words are flipped in the RAM models through the C++ backdoor
+  import "DPI-C" context function int etn_tb_node_flip(
+    input int engine,
+    input int level,
+    input int bank,
+    input int row,
+    input int bit_index
+  );
+  import "DPI-C" context function int etn_tb_node_read(
+    input int engine,
+    input int level,
+    input int bank,
+    input int row
+  );
 
   // ---------------------------------------------------------------------------
   // Clock, reset and design
@@ -38,6 +54,7 @@ module etn_engine_tb;
   etn_load_if load ();
 
   logic [Engines*LEAF_W-1:0] leaves;
+  logic [       Engines-1:0] fails;
 
   assign timebase.locked = 1'b1;
   assign timebase.phase  = '0;
@@ -65,7 +82,8 @@ module etn_engine_tb;
         .clk (clk),
         .bank(bank.dst),
         .load(load.dst),
-        .leaf(leaves[e*LEAF_W+:LEAF_W])
+        .leaf(leaves[e*LEAF_W+:LEAF_W]),
+        .fail(fails[e])
     );
   end
 
@@ -81,8 +99,8 @@ module etn_engine_tb;
     logic [WORD_W-1:0] data;
   } load_row_t;
 
-  // one model in each bank
-  logic        [        NODE_W-1:0] node_table     [MODEL_BANKS] [Engines][   DEPTH] [NodeRows];
+  // one model in each bank, node words with their parity bit
+  node_word_t                       node_table     [MODEL_BANKS] [Engines][   DEPTH] [NodeRows];
   logic        [        LEAF_W-1:0] leaf_table     [MODEL_BANKS] [Engines][LeafRows];
 
   // bin writes and table writes, by the cycle they are driven in
@@ -92,6 +110,8 @@ module etn_engine_tb;
   logic        [         TAG_W-1:0] bin_tag_at     [int];
   logic        [   LANES*BIN_W-1:0] bin_values_at  [int];
   logic                             bin_model_at   [int];
+  logic                             bin_scrub_at   [int];
+  logic        [        STEP_W-1:0] bin_step_at    [int];
   load_row_t                        load_at        [int];
   logic                             load_bank_at   [int];
   int                               reset_at       [int];
@@ -103,8 +123,11 @@ module etn_engine_tb;
   logic        [        SLOT_W-1:0] expect_slot    [int];
   logic        [         TAG_W-1:0] expect_tag     [int];
   logic        [Engines*LEAF_W-1:0] expect_leaves  [int];
+  logic        [       Engines-1:0] expect_fails   [int];
   logic                             expect_model   [int];
   event_bins_t                      expect_bins    [int];
+  logic                             expect_scrub   [int];
+  logic        [        STEP_W-1:0] expect_step    [int];
 
   // expected model bank of the start stage (0) and level l (l + 1), by
   // cycle * Stages + stage
@@ -125,6 +148,25 @@ module etn_engine_tb;
   int                               checked_bank   [MODEL_BANKS];
   int                               staged = 0;
 
+  // scrub crossings, node flips and parity failures
+  typedef struct {
+    int engine;
+    int level;
+    int bank;
+    int row;
+    int bit_index;
+  } flip_t;
+
+  flip_t flips               [int]        [      $];
+  int    even_row = 0;
+  bit    scrub_read          [MODEL_BANKS][Engines] [DEPTH][NodeRows];
+  int    scrubbed = 0;
+  int    failed_slots = 0;
+  int    failed_scrubs = 0;
+  int    even_reads = 0;
+  int    flipped = 0;
+  bit    flipped_even = 1'b0;
+
   // The loops of the table, load and schedule functions and of the test
   // sequence are kept rolled. Verilator would otherwise unroll them into every
   // inlined call, and that code was most of the C++ of the smaller builds.
@@ -134,6 +176,10 @@ module etn_engine_tb;
     if (pick < 90) return BIN_W'($urandom_range(67, 60));
     if (pick < 95) return '0;
     return 7'd127;
+  endfunction
+
+  function automatic node_word_t with_parity(input logic [NODE_W-1:0] node);
+    return {^node, node};
   endfunction
 
   function automatic logic [NODE_W-1:0] random_node();
@@ -157,7 +203,7 @@ module etn_engine_tb;
       /*verilator unroll_disable*/
       for (int l = 0; l < DEPTH; l++) begin
         for (int r = 0; r < NodeRows; r++)
-        node_table[model][e][l][r] = (r < (SLOTS << l)) ? random_node() : 'x;
+        node_table[model][e][l][r] = (r < (SLOTS << l)) ? with_parity(random_node()) : 'x;
       end
       for (int r = 0; r < LeafRows; r++) leaf_table[model][e][r] = LEAF_W'($urandom());
     end
@@ -173,8 +219,9 @@ module etn_engine_tb;
       for (int g = 0; g < Groups; g++) begin
         for (int r = 0; r < (SLOTS << l); r++) begin
           logic [WORD_W-1:0] data = '0;
+          // The bits above the node word are not stored
           for (int i = 0; i < ENGINE_GROUP; i++) begin
-            data[LEAF_W*i+:NODE_W] = node_table[model][ENGINE_GROUP*g+i][l][r];
+            data[LEAF_W*i+:LEAF_W] = {2'($urandom()), node_table[model][ENGINE_GROUP*g+i][l][r]};
           end
           add_noise();
           add_row(1'b1, SEC_NODE, 3'(l), g, r, data);
@@ -249,39 +296,90 @@ module etn_engine_tb;
   // ---------------------------------------------------------------------------
   // Reference tree walk
   // ---------------------------------------------------------------------------
-  function automatic logic [LEAF_W-1:0] walk(input int model, input int engine, input int slot,
-                                             input event_bins_t event_bins, input bit count);
+  // A scrub crossing takes bit l of its step as the level l branch. The
+  // failure is set when any word read has odd parity.
+  function automatic logic [LEAF_W-1:0] walk(
+      input int model, input int engine, input int slot, input event_bins_t event_bins,
+      input bit count, input bit scrub, input logic [STEP_W-1:0] step, output bit fail);
     int node_index = 0;
+    fail = 1'b0;
     /*verilator unroll_disable*/
     for (int l = 0; l < DEPTH; l++) begin
-      logic [NODE_W-1:0] node = node_table[model][engine][l][slot*(1<<l)+node_index];
+      node_word_t node = node_table[model][engine][l][slot*(1<<l)+node_index];
       int feature = int'(node[NODE_W-1:BIN_W]);
       int cut = int'(node[BIN_W-1:0]);
       int bin = (feature < FEATURES) ? int'(event_bins[feature*BIN_W+:BIN_W]) : 0;
-      if (count) begin
+      bit right = scrub ? step[l] : (bin > cut);
+      if (count && !scrub) begin
         if (bin == cut) ties++;
         if (cut == 127) pads++;
         if (feature >= FEATURES) high_index++;
         if (bin <= cut) lefts++;
         else rights++;
       end
-      node_index = 2 * node_index + ((bin > cut) ? 1 : 0);
+      if (count && scrub) scrub_read[model][engine][l][slot*(1<<l)+node_index] = 1'b1;
+      if (count && flipped_even && model == 0 && engine == 5 && l == 1
+          && slot * 2 + node_index == even_row)
+        even_reads++;
+      fail = fail | (^node);
+      node_index = 2 * node_index + (right ? 1 : 0);
     end
     return leaf_table[model][engine][slot*(1<<DEPTH)+node_index];
   endfunction
 
   function automatic void show_walk(input int model, input int engine, input int slot,
-                                    input event_bins_t event_bins);
+                                    input event_bins_t event_bins, input bit scrub,
+                                    input logic [STEP_W-1:0] step);
     int node_index = 0;
     for (int l = 0; l < DEPTH; l++) begin
-      logic [NODE_W-1:0] node = node_table[model][engine][l][slot*(1<<l)+node_index];
+      node_word_t node = node_table[model][engine][l][slot*(1<<l)+node_index];
       int feature = int'(node[NODE_W-1:BIN_W]);
       int bin = (feature < FEATURES) ? int'(event_bins[feature*BIN_W+:BIN_W]) : 0;
-      $display("  bank %0d level %0d row %0d node %h bin %0d cut %0d", model, l,
-               slot * (1 << l) + node_index, node, bin, node[BIN_W-1:0]);
-      node_index = 2 * node_index + ((bin > int'(node[BIN_W-1:0])) ? 1 : 0);
+      bit right = scrub ? step[l] : (bin > int'(node[BIN_W-1:0]));
+      $display("  bank %0d level %0d row %0d node %h bin %0d cut %0d scrub %0d", model, l,
+               slot * (1 << l) + node_index, node, bin, node[BIN_W-1:0], scrub);
+      node_index = 2 * node_index + (right ? 1 : 0);
     end
     $display("  leaf row %0d", slot * (1 << DEPTH) + node_index);
+  endfunction
+
+  // A crossing of the earlier phases is a scrub crossing one time in five,
+  // with a step from the whole range
+  function automatic void schedule_mixed(input int first, input int n, input logic model);
+    bit scrub = ($urandom_range(4) == 0);
+    schedule_crossing(first, n, model, 1'b1, scrub, STEP_W'($urandom_range((1 << DEPTH) - 1)));
+  endfunction
+
+  // The model tables follow each flip, so crossings scheduled after it expect
+  // the flipped word
+  function automatic void add_flip(input int at, input int engine, input int level, input int bank,
+                                   input int row, input int bit_index);
+    flip_t flip;
+    flip.engine = engine;
+    flip.level = level;
+    flip.bank = bank;
+    flip.row = row;
+    flip.bit_index = bit_index;
+    flips[at].push_back(flip);
+    node_table[bank][engine][level][row][bit_index] = !node_table[bank][engine][level][row][bit_index];
+  endfunction
+
+  // One root parity bit, a cut bit of the last level, a feature bit, an even
+  // flip that parity misses, and one bit of every level of bank 1
+  function automatic void add_flips(input int at);
+    int even_bit;
+    add_flip(at, 3, 0, 0, 2, NODE_PARITY);
+    add_flip(at, 9, DEPTH - 1, 0, $urandom_range((SLOTS << (DEPTH - 1)) - 1), $urandom_range(6));
+    add_flip(at, 12, 2, 0, $urandom_range((SLOTS << 2) - 1), $urandom_range(12, 7));
+    even_row = $urandom_range((SLOTS << 1) - 1);
+    even_bit = $urandom_range(11);
+    add_flip(at, 5, 1, 0, even_row, even_bit);
+    add_flip(at, 5, 1, 0, even_row, even_bit + 1 + $urandom_range(12 - even_bit));
+    /*verilator unroll_disable*/
+    for (int l = 0; l < DEPTH; l++) begin
+      add_flip(at, (5 * l + 1) % Engines, l, 1, $urandom_range((SLOTS << l) - 1), $urandom_range(
+               NODE_RAM_W - 1));
+    end
   endfunction
 
   function automatic int open_of(input int first, input int n);
@@ -292,7 +390,8 @@ module etn_engine_tb;
   // bank is given. The walks use the tables as they are now, so a model is
   // replaced only after every crossing of its bank is scheduled.
   function automatic void schedule_crossing(input int first, input int n, input logic model,
-                                            input bit evaluated);
+                                            input bit evaluated, input bit scrub = 1'b0,
+                                            input logic [STEP_W-1:0] step = '0);
     event_bins_t event_bins;
     int          open = open_of(first, n);
     /*verilator unroll_disable*/
@@ -305,23 +404,38 @@ module etn_engine_tb;
       bin_tag_at[open+T_BIN-1+k]    = TAG_W'(TagBase + n);
       bin_values_at[open+T_BIN-1+k] = event_bins[k*LANES*BIN_W+:LANES*BIN_W];
       bin_model_at[open+T_BIN-1+k]  = model;
+      bin_scrub_at[open+T_BIN-1+k]  = scrub;
+      bin_step_at[open+T_BIN-1+k]   = step;
     end
     if (!evaluated) return;
+    if (scrub) scrubbed++;
     xing_open.push_back(open);
     xing_model.push_back(model);
     /*verilator unroll_disable*/
     for (int s = 0; s < SLOTS; s++) begin
       logic [Engines*LEAF_W-1:0] expected;
+      logic [       Engines-1:0] expected_fails;
       /*verilator unroll_disable*/
       for (int e = 0; e < Engines; e++) begin
-        expected[e*LEAF_W+:LEAF_W] = walk(int'(model), e, s, event_bins, 1'b1);
-        if (expected[e*LEAF_W+:LEAF_W] != walk(int'(!model), e, s, event_bins, 1'b0)) distinct++;
+        bit fail;
+        bit other_fail;
+        expected[e*LEAF_W+:LEAF_W] = walk(int'(model), e, s, event_bins, 1'b1, scrub, step, fail);
+        expected_fails[e] = fail;
+        if (expected[e*LEAF_W+:LEAF_W] != walk(
+                int'(!model), e, s, event_bins, 1'b0, scrub, step, other_fail
+            ))
+          distinct++;
+        if (fail) failed_slots++;
+        if (fail && scrub) failed_scrubs++;
       end
       expect_slot[open+t_leaf(DEPTH)+s]   = SLOT_W'(s);
       expect_tag[open+t_leaf(DEPTH)+s]    = TAG_W'(TagBase + n);
       expect_leaves[open+t_leaf(DEPTH)+s] = expected;
+      expect_fails[open+t_leaf(DEPTH)+s]  = expected_fails;
       expect_model[open+t_leaf(DEPTH)+s]  = model;
       expect_bins[open+t_leaf(DEPTH)+s]   = event_bins;
+      expect_scrub[open+t_leaf(DEPTH)+s]  = scrub;
+      expect_step[open+t_leaf(DEPTH)+s]   = step;
       /*verilator unroll_disable*/
       for (int stage = 0; stage < Stages; stage++)
       expect_stage[(open+FirstRead+stage+s)*Stages+stage] = model;
@@ -347,6 +461,36 @@ module etn_engine_tb;
         next
     ) ? bin_values_at[next] : (LANES * BIN_W)'({$urandom(), $urandom()});
     bin_wr.model_bank <= bin_valid_at.exists(next) ? bin_model_at[next] : 1'($urandom());
+    bin_wr.scrub <= bin_valid_at.exists(next) ? bin_scrub_at[next] : 1'($urandom());
+    bin_wr.step <= bin_valid_at.exists(next) ? bin_step_at[next] : STEP_W'($urandom());
+
+    // A flip lands between the clock edges, where no crossing reads its bank
+    if (flips.exists(next)) begin
+      foreach (flips[next][i]) begin
+        flip_t flip;
+        flip = flips[next][i];
+        if (etn_tb_node_flip(
+                flip.engine, flip.level, flip.bank, flip.row, flip.bit_index
+            ) != 1) begin
+          errors++;
+          $display("ERROR cycle %0d: no node at engine %0d level %0d bank %0d row %0d", next,
+                   flip.engine, flip.level, flip.bank, flip.row);
+        end
+        flipped++;
+      end
+      foreach (flips[next][i]) begin
+        flip_t flip;
+        int    word;
+        flip = flips[next][i];
+        word = etn_tb_node_read(flip.engine, flip.level, flip.bank, flip.row);
+        if (word != int'(node_table[flip.bank][flip.engine][flip.level][flip.row])) begin
+          errors++;
+          $display("ERROR cycle %0d: engine %0d level %0d bank %0d row %0d reads %h, expected %h",
+                   next, flip.engine, flip.level, flip.bank, flip.row, word,
+                   node_table[flip.bank][flip.engine][flip.level][flip.row]);
+        end
+      end
+    end
 
     if (load_at.exists(next)) begin
       load.we      <= load_at[next].we;
@@ -385,13 +529,15 @@ module etn_engine_tb;
                    expect_tag[cycle], expect_model[cycle]);
         end
         for (int e = 0; e < Engines; e++) begin
-          if (leaves[e*LEAF_W+:LEAF_W] !== expect_leaves[cycle][e*LEAF_W+:LEAF_W]) begin
+          if (leaves[e*LEAF_W+:LEAF_W] !== expect_leaves[cycle][e*LEAF_W+:LEAF_W]
+              || fails[e] !== expect_fails[cycle][e]) begin
             errors++;
             if (errors < 20) begin
-              $display("ERROR cycle %0d: engine %0d slot %0d leaf %h, expected %h", cycle, e,
-                       bank.leaf_slot, leaves[e*LEAF_W+:LEAF_W],
-                       expect_leaves[cycle][e*LEAF_W+:LEAF_W]);
-              show_walk(int'(expect_model[cycle]), e, int'(expect_slot[cycle]), expect_bins[cycle]);
+              $display("ERROR cycle %0d: engine %0d slot %0d leaf %h fail %b, expected %h %b",
+                       cycle, e, bank.leaf_slot, leaves[e*LEAF_W+:LEAF_W], fails[e],
+                       expect_leaves[cycle][e*LEAF_W+:LEAF_W], expect_fails[cycle][e]);
+              show_walk(int'(expect_model[cycle]), e, int'(expect_slot[cycle]), expect_bins[cycle],
+                        expect_scrub[cycle], expect_step[cycle]);
             end
           end
         end
@@ -435,6 +581,7 @@ module etn_engine_tb;
     int n;
     int last_open;
     int next_bank0;
+    int scrubs;
 
     string wave;
 
@@ -445,6 +592,7 @@ module etn_engine_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     checked_bank = '{default: 0};
+    foreach (scrub_read[b, e, l, r]) scrub_read[b][e][l][r] = 1'b0;
 
     // model A into bank 0, with nothing to evaluate
     make_tables(0);
@@ -465,7 +613,7 @@ module etn_engine_tb;
     /*verilator unroll_disable*/
     for (int i = 0; i < 24; i++) begin
       if (i == 9 || i == 10 || i == 15) continue;
-      schedule_crossing(first, n + i, 1'(i % 2 == 0), 1'b1);
+      schedule_mixed(first, n + i, 1'(i % 2 == 0));
       if (i % 2 == 1) last_open = open_of(first, n + i);
     end
     n += 24;
@@ -485,7 +633,7 @@ module etn_engine_tb;
     /*verilator unroll_disable*/
     for (int i = 0; i < 16; i++) begin
       if (i == 7) continue;
-      schedule_crossing(first, n + i, 1'(i % 2 == 1), 1'b1);
+      schedule_mixed(first, n + i, 1'(i % 2 == 1));
     end
     n += 18;
 
@@ -502,8 +650,31 @@ module etn_engine_tb;
     for (int c = at; c < at + 3; c++) void'(bin_valid_at.delete(c));
     n += 6;
     /*verilator unroll_disable*/
-    for (int i = 0; i < 12; i++) schedule_crossing(first, n + i, 1'(i % 2 == 0), 1'b1);
+    for (int i = 0; i < 12; i++) schedule_mixed(first, n + i, 1'(i % 2 == 0));
     n += 12;
+
+    // Node words of both banks flipped between crossings, after the last read
+    // of the earlier ones. Then a scrub pass of each bank, steps 0 up in bank
+    // 0 and from 2^(DEPTH-1) up in bank 1, with an ordinary crossing after
+    // every four.
+    add_flips(open_of(first, n + 4));
+    flipped_even = 1'b1;
+    n += 5;
+    scrubs = 0;
+    /*verilator unroll_disable*/
+    while (scrubs < (1 << DEPTH)) begin
+      if (n % 5 == 4) begin
+        schedule_crossing(first, n, 1'($urandom()), 1'b1);
+      end else begin
+        logic model;
+        int   step;
+        model = 1'(scrubs % 2);
+        step  = scrubs / 2 + (model ? (1 << (DEPTH - 1)) : 0);
+        schedule_crossing(first, n, model, 1'b1, 1'b1, STEP_W'(step));
+        scrubs++;
+      end
+      n++;
+    end
 
     check_schedule();
     run_until(open_of(first, n) + t_leaf(DEPTH) + SLOTS + 5);
@@ -520,6 +691,14 @@ module etn_engine_tb;
     if (checked == 0 || checked_bank[0] == 0 || checked_bank[1] == 0 || distinct == 0) begin
       errors++;
       $display("ERROR: a bank was not evaluated or the two models were not told apart");
+    end
+    $display(
+        "%0d scrub crossings, %0d flipped bits, %0d failed slot paths (%0d in scrubs), %0d reads of the even flip",
+        scrubbed, flipped, failed_slots, failed_scrubs, even_reads);
+    check_scrub_rows();
+    if (failed_slots == 0 || failed_scrubs == 0 || even_reads == 0) begin
+      errors++;
+      $display("ERROR: a parity case was not reached");
     end
     if (errors == 0) $display("PASS FEATURES=%0d DEPTH=%0d", FEATURES, DEPTH);
     else $display("FAIL FEATURES=%0d DEPTH=%0d: %0d errors", FEATURES, DEPTH, errors);
@@ -538,6 +717,7 @@ module etn_engine_tb;
       expect_slot.delete(keys[i]);
       expect_tag.delete(keys[i]);
       expect_leaves.delete(keys[i]);
+      expect_fails.delete(keys[i]);
       expect_model.delete(keys[i]);
     end
     keys.delete();
@@ -575,6 +755,19 @@ module etn_engine_tb;
     if (beside == 0 || opened == 0 || closed == 0) begin
       errors++;
       $display("ERROR: a bank schedule case was not reached");
+    end
+  endfunction
+
+  // Every node row of both banks is read by some scrub crossing
+  function automatic void check_scrub_rows();
+    int missed = 0;
+    for (int b = 0; b < MODEL_BANKS; b++)
+    for (int e = 0; e < Engines; e++)
+    for (int l = 0; l < DEPTH; l++)
+    for (int r = 0; r < (SLOTS << l); r++) if (!scrub_read[b][e][l][r]) missed++;
+    if (missed != 0) begin
+      errors++;
+      $display("ERROR: %0d node rows never read by a scrub crossing", missed);
     end
   endfunction
 

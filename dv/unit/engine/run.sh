@@ -26,7 +26,9 @@ rtl=(
   rtl/sva/etn_bin_bank_sva.sv
   rtl/sva/etn_engine_sva.sv
   rtl/sva/etn_tree_level_sva.sv
+  dv/tb/etn_ram_backdoor.sv
   dv/unit/engine/etn_engine_tb.sv
+  dv/unit/engine/node_access.cpp
 )
 
 # Coverage build, with one data file per run
@@ -42,6 +44,7 @@ verilator --binary --timing --assert -j 2 \
   --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style ${VERILATOR_EXTRA:-} "${coverage[@]}" \
   --top-module etn_engine_tb -GFEATURES="${features}" -GDEPTH="${depth}" \
+  -CFLAGS "-std=c++17 -I$(pwd)/dv/tb" \
   --Mdir "${out}" -o etn_engine_tb "${rtl[@]}" >"${out}.build.log" 2>&1 || {
   cat "${out}.build.log"
   echo "FAIL FEATURES=${features} DEPTH=${depth}: build"
