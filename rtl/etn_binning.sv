@@ -28,16 +28,12 @@ module etn_binning
   logic [CUT_STEPS-1:0][ TAG_W-1:0] stage_tag;
   logic [CUT_STEPS-1:0][BANK_W-1:0] stage_bank;
   logic [CUT_STEPS-1:0]             stage_model_bank;
-  logic [CUT_STEPS-1:0]             stage_scrub;
-  logic [CUT_STEPS-1:0][STEP_W-1:0] stage_step;
 
   assign stage_valid[0]      = feat.valid;
   assign stage_beat[0]       = feat.beat;
   assign stage_tag[0]        = feat.tag;
   assign stage_bank[0]       = feat.bank;
   assign stage_model_bank[0] = feat.model_bank;
-  assign stage_scrub[0]      = feat.scrub;
-  assign stage_step[0]       = feat.step;
 
   always_ff @(posedge clk) begin
     if (!rst_n) stage_valid[CUT_STEPS-1:1] <= '0;
@@ -49,8 +45,6 @@ module etn_binning
     stage_tag[CUT_STEPS-1:1]        <= stage_tag[CUT_STEPS-2:0];
     stage_bank[CUT_STEPS-1:1]       <= stage_bank[CUT_STEPS-2:0];
     stage_model_bank[CUT_STEPS-1:1] <= stage_model_bank[CUT_STEPS-2:0];
-    stage_scrub[CUT_STEPS-1:1]      <= stage_scrub[CUT_STEPS-2:0];
-    stage_step[CUT_STEPS-1:1]       <= stage_step[CUT_STEPS-2:0];
   end
 
   // ---------------------------------------------------------------------------
@@ -154,7 +148,23 @@ module etn_binning
   assign bin_wr.tag        = stage_tag[CUT_STEPS-1];
   assign bin_wr.bank       = stage_bank[CUT_STEPS-1];
   assign bin_wr.model_bank = stage_model_bank[CUT_STEPS-1];
-  assign bin_wr.scrub      = stage_scrub[CUT_STEPS-1];
-  assign bin_wr.step       = stage_step[CUT_STEPS-1];
+
+  // ---------------------------------------------------------------------------
+  // Scrub flag and step
+  // ---------------------------------------------------------------------------
+  // They follow each beat through the stages as its model bank does
+  logic [CUT_STEPS-1:0]             stage_scrub;
+  logic [CUT_STEPS-1:0][STEP_W-1:0] stage_step;
+
+  assign stage_scrub[0] = feat.scrub;
+  assign stage_step[0]  = feat.step;
+
+  always_ff @(posedge clk) begin
+    stage_scrub[CUT_STEPS-1:1] <= stage_scrub[CUT_STEPS-2:0];
+    stage_step[CUT_STEPS-1:1]  <= stage_step[CUT_STEPS-2:0];
+  end
+
+  assign bin_wr.scrub = stage_scrub[CUT_STEPS-1];
+  assign bin_wr.step  = stage_step[CUT_STEPS-1];
 
 endmodule : etn_binning

@@ -191,8 +191,6 @@ module etn_event_in
   logic                      due_q;
   logic                      xing_model_bank_q;
   logic                      xing_model_valid_q;
-  logic                      xing_scrub_q;
-  logic        [  DEPTH-1:0] xing_step_q;
 
   logic                      shadow_valid;
   logic                      activation_due;
@@ -309,6 +307,8 @@ module etn_event_in
   logic                              crossing_bank;
   logic                              alternate_q;
   logic [MODEL_BANKS-1:0][DEPTH-1:0] step_q;
+  logic                              xing_scrub_q;
+  logic [      DEPTH-1:0]            xing_step_q;
 
   // BX of the crossing's word, the window wrapping past the last BX
   assign crossing_bx = first_phase ? bx_next : bx_q;

@@ -37,7 +37,6 @@ module etn_model_loader
   localparam int CutEnd = 3 + cut_words(FEATURES);
   localparam int CutWalkW = $clog2(CutEnd + 1);
   localparam int RoomW = $clog2(CUT_QUEUE_ROWS + 1);
-  localparam int FieldW = WORD_W / ENGINE_GROUP;
 
   // ---------------------------------------------------------------------------
   // Control state
@@ -511,6 +510,8 @@ module etn_model_loader
   // Node fields carry even parity over bits 12:0 in bit 13, inverted in the
   // lanes of an armed injection at its image word. Only the write bus gets the
   // bit, so the CRC still runs over the image as read.
+  localparam int FieldW = WORD_W / ENGINE_GROUP;
+
   logic [      WORD_W-1:0] row_data;
   logic                    inject_armed;
   logic [  INJ_WORD_W-1:0] inject_left;
