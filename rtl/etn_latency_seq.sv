@@ -24,8 +24,7 @@ module etn_latency_seq
   // last stage holds crossing n in cycle T_RELEASE of crossing n.
   localparam int ShiftPhase = TWord % XingCycles;
   localparam int Stages = 1 + (T_RELEASE - 1 - TWord) / XingCycles;
-  localparam int HeldW = WF_BANK + 1;
-  localparam int PadW = WF_SEQ - HeldW;
+  localparam int HeldW = WF_SEQ;
   localparam int EntryW = TAG_W + HeldW;
 
   // The RAM slot of a word is the low bits of its tag. A word is read in
@@ -106,7 +105,7 @@ module etn_latency_seq
   // alone cannot give, so reset gates it directly.
   assign word_out.valid = release_q && rst_n;
   assign word_out.tag   = held_tag;
-  assign word_out.word  = {held_tag, PadW'(0), held_bits};
+  assign word_out.word  = {held_tag, held_bits};
 
   assign csr.trig_valid = word_out.valid;
   assign csr.trig_bits  = held_bits[WF_TRIG+:MAX_CLASSES];

@@ -63,7 +63,7 @@ module etn_latency_seq_proof
   localparam int ReleaseLag = T_RELEASE / XING_CYCLES;
   localparam int Stages = 1 + (T_RELEASE - 1 - TWord) / XING_CYCLES;
   localparam int SlotW = $clog2(Stages);
-  localparam int HeldW = WF_BANK + 1;
+  localparam int HeldW = WF_SEQ;
 
   logic                         settled = 1'b0;
   logic                         shifted;
