@@ -1279,11 +1279,13 @@ the next load writes one chosen node row with the parity bit inverted. The
 loader takes PARITY_INJECT with MODEL_BASE, MODEL_LEN, MODEL_LINE and
 MODEL_STRIDE in the write cycle of a LOAD that is neither ignored nor
 refused (sections 9.2 and 12.5), and ARM then reads 0 from the next cycle. A
-LOAD that is ignored or refused leaves ARM set. WORD gives the index of the
+LOAD that is ignored or refused leaves ARM set, and so does a write with LOAD
+and ABORT, which acts as ABORT only. WORD gives the index of the
 image word, counted from the header at 0. When that word is a node row, the
 node of engine 8g + i in it is written with the parity bit inverted for every
 bit i set in LANES, where g is the group of the row. A WORD that is not a
-node row injects nothing.
+node row injects nothing, and a bit of LANES for an engine at or above
+ENGINES has no effect.
 
 Every crossing that reads such a node, by its tree path or by scrubbing,
 then reports a failure while the bank holds that load. A PARITY_INJECT write
@@ -1317,15 +1319,17 @@ b takes STEP_b in its cycle 0, and STEP_b advances by one at the end of that
 cycle, wrapping from 2^DEPTH - 1 to 0. In such a crossing every engine and
 every slot ignores the compares: level l takes bit l of the step as its
 branch (1 goes right). Level l therefore reads, in all ten slots of every
-engine, node j of the level, where the path bits 0 to l - 1 of the step spell
-j as in section 5.2 (bit 0 is the level 0 branch), and the leaf read is leaf
-STEP of each slot. Each of these reads is checked as in section 13.1. The
+engine, node j of the level, where the step's bits 0 to l - 1 are the path
+bits of section 5.2 (bit 0 is the level 0 branch and the most significant
+bit of j). The leaf read in each slot is the leaf that the whole path
+reaches, leaf j where j is the step with its DEPTH bits in reverse order. Each of these reads is checked as in section 13.1. The
 scores of the crossing are the base scores plus the sums of those leaves,
 with the saturation of section 5.3, so the rows read can be predicted.
 
 Any 2^(DEPTH-1) scrub crossings of one bank whose steps run from a multiple
-of 2^(DEPTH-1) read every node row of the bank once, 32 crossings at DEPTH 6
-and 128 at DEPTH 8. Such a run is a pass. The pass count PASS_b advances at
+of 2^(DEPTH-1) read every node row of the bank, 32 crossings at DEPTH 6
+and 128 at DEPTH 8. Level l reads each of its rows 2^(DEPTH-1-l) times in a
+pass, and 2^DEPTH consecutive steps read every leaf. Such a run is a pass. The pass count PASS_b advances at
 the end of cycle T_SCORE + 1 of each scrub crossing of bank b whose step has
 its low DEPTH - 1 bits all set and whose MODEL bit is set, so a pass that
 software sees as counted has had all of its checks decided. PASS_b wraps at
