@@ -464,7 +464,7 @@ module etn_engine_tb;
     bin_wr.scrub <= bin_valid_at.exists(next) ? bin_scrub_at[next] : 1'($urandom());
     bin_wr.step <= bin_valid_at.exists(next) ? bin_step_at[next] : STEP_W'($urandom());
 
-    // A flip lands between the clock edges, where no crossing reads its bank
+    // Flips are scheduled at an edge where no crossing reads a node table
     if (flips.exists(next)) begin
       foreach (flips[next][i]) begin
         flip_t flip;
