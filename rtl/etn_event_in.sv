@@ -299,7 +299,8 @@ module etn_event_in
   // ===========================================================================
   // Bank of the crossing, scrub crossings and steps
   // ===========================================================================
-  logic [       BX_W-1:0]            crossing_bx;
+  logic                              next_in_window;
+  logic                              zero_in_window;
   logic                              in_window;
   logic                              scrub_now;
   logic                              shadow_open;
@@ -310,11 +311,15 @@ module etn_event_in
   logic                              xing_scrub_q;
   logic [      DEPTH-1:0]            xing_step_q;
 
-  // BX of the crossing's word, the window wrapping past the last BX
-  assign crossing_bx = first_phase ? bx_next : bx_q;
-  assign in_window = (csr.scrub_first <= csr.scrub_last) ?
-      ((crossing_bx >= csr.scrub_first) && (crossing_bx <= csr.scrub_last)) :
-      ((crossing_bx >= csr.scrub_first) || (crossing_bx <= csr.scrub_last));
+  // BX of the crossing's word in the window, which wraps past the last BX.
+  // The window is compared with the incremented BX beside the wrap compare,
+  // and the wrap then selects BX 0, to keep the compares off the wrap path.
+  // The lock crossing has BX 0, because BX keeps its reset value until lock.
+  assign next_in_window = (csr.scrub_first <= csr.scrub_last) ?
+      ((bx_inc[BX_W-1:0] >= csr.scrub_first) && (bx_inc[BX_W-1:0] <= csr.scrub_last)) :
+      ((bx_inc[BX_W-1:0] >= csr.scrub_first) || (bx_inc[BX_W-1:0] <= csr.scrub_last));
+  assign zero_in_window = (csr.scrub_first == '0) || (csr.scrub_first > csr.scrub_last);
+  assign in_window = (first_phase && !new_orbit) ? next_in_window : zero_in_window;
 
   // Decided at cycle 0 from the stream only. A is the bank after any swap or
   // activation of this cycle, and S the other one.
