@@ -311,6 +311,7 @@ void Bench::test_parity() {
       if (cycle < b.cycle_ + lag) throw std::logic_error("write for cycle " + std::to_string(cycle) + " issued too late");
       b.wait_until([&] { return b.cycle_ + lag == cycle; }, cycle - b.cycle_, "write cycle");
       WriteHandle handle = b.axil_.write(addr, data, 0xF, 0, 0);
+      handle->b_hold = 0;
       b.wait_until([&] { return handle->done; }, kAccessLimit, "placed write");
       if (handle->write_cycle != cycle)
         b.fail(b.options_.test + ": write of " + hex(addr) + " in cycle " + std::to_string(handle->write_cycle) +
@@ -450,9 +451,10 @@ void Bench::test_parity() {
 #endif
     }
 
-    // Most visited node of a level in one tree over the first event lines, on
-    // the tables of a bank with the flips made so far
-    int busy_node(int bank, int slot, int engine, int level) const {
+    // Most visited node of a level in one tree over the first event lines, or
+    // the least visited one that is read at all, on the tables of a bank with
+    // the flips made so far
+    int busy_node(int bank, int slot, int engine, int level, bool most = true) const {
       const Version& version = versions[static_cast<size_t>(bank)].back();
       const ModelTables& t = tables[static_cast<size_t>(version.image)];
       std::vector<int> visits(static_cast<size_t>(1) << level, 0);
@@ -471,7 +473,11 @@ void Bench::test_parity() {
         }
         ++visits[static_cast<size_t>(index)];
       }
-      return static_cast<int>(std::max_element(visits.begin(), visits.end()) - visits.begin());
+      if (most) return static_cast<int>(std::max_element(visits.begin(), visits.end()) - visits.begin());
+      int least = -1;
+      for (size_t j = 0; j < visits.size(); ++j)
+        if (visits[j] && (least < 0 || visits[j] < visits[static_cast<size_t>(least)])) least = static_cast<int>(j);
+      return least < 0 ? 0 : least;
     }
 
     int active_image() const {
@@ -696,16 +702,17 @@ void Bench::test_parity() {
     // ===========================================================================
     // Flips at every level in each bank
     // ===========================================================================
-    // Flips of one bank, levels from low to high, two trees a level. The node
-    // of each flip is the one the events visit most, so that event crossings
-    // read it.
+    // Flips of one bank, levels from low to high, two trees a level. The
+    // nodes are the ones the events visit least, one of the last level the
+    // one they visit most, so that event crossings read each of them and
+    // some crossings read none.
     void flip_levels(int bank, int low, int high, int salt) {
       for (int level = low; level <= high; ++level)
         for (int k = 0; k < 2; ++k) {
           int slot = (3 * level + 4 * k + salt) % kSlotsPerCrossing;
           int engine = (level + k * (ETN_ENGINES / 2 + 1) + salt) % ETN_ENGINES;
           if (level == kDepth - 1 && k == 1) engine = ETN_ENGINES - 1;
-          int index = busy_node(bank, slot, engine, level);
+          int index = busy_node(bank, slot, engine, level, level == 0 || (k == 1 && level == kDepth - 1));
           int bit = static_cast<int>(pick(kNodeStates));
           flip(bank, engine, level, slot, index, bit,
                "bank " + std::to_string(bank) + " level " + std::to_string(level) + " engine " + std::to_string(engine) +
@@ -718,6 +725,19 @@ void Bench::test_parity() {
       b.wait_swap();
     }
 
+    // Words with and without a failure in the words checked since the mark
+    void expect_mixed(size_t from, const std::string& what) {
+      uint64_t failing = 0;
+      uint64_t clean = 0;
+      for (size_t i = from; i < records.size(); ++i)
+        if (records[i].defined && !records[i].scrub) (records[i].perr ? failing : clean) += 1;
+      std::printf("note: %s: %s: %llu event words with PERR and %llu without\n", b.options_.test.c_str(), what.c_str(),
+                  static_cast<unsigned long long>(failing), static_cast<unsigned long long>(clean));
+      if (!failing || !clean)
+        b.fail(b.options_.test + ": " + what + ": " + std::to_string(failing) + " words with PERR and " +
+               std::to_string(clean) + " without, the case was not exercised");
+    }
+
     void test_flip() {
       int64_t round = std::max<int64_t>(static_cast<int64_t>(b.options_.crossings) / 4, 60);
       begin();
@@ -727,8 +747,10 @@ void Bench::test_parity() {
       flip_levels(first, 1, kDepth - 1, 0);
       b.set_run(true);
       b.start_stream();
+      size_t mark = records.size();
       run_for(round);
       check_records("first bank, levels 1 and up");
+      expect_mixed(mark, "first bank, levels 1 and up");
 
       // the other bank in the shadow, a double flip that parity misses, swap
       int second = 1 - first;
@@ -739,8 +761,10 @@ void Bench::test_parity() {
       flip(second, 1 % ETN_ENGINES, kDepth - 1, slot, index, 0);
       flip(second, 1 % ETN_ENGINES, kDepth - 1, slot, index, 13);
       swap_next();
+      mark = records.size();
       run_for(round);
       check_records("second bank, levels 1 and up");
+      expect_mixed(mark, "second bank, levels 1 and up");
 
       // level 0 in each bank, made while it is the shadow
       flip_levels(first, 0, 0, 2);
@@ -997,7 +1021,9 @@ void Bench::test_parity() {
                                                               std::to_string(b.model_.milestones().boundary) +
                                                               ", planned " + std::to_string(boundary));
       AxilWrite written = write_at(boundary + 20, ETN_CTRL, (b.rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD);
-      uint64_t last = boundary - kPhases + static_cast<uint64_t>(t_score);  // decision of its last crossing
+      // The last crossing of the bank may be a scrub crossing after the
+      // swap, so its decision is taken from the start of the load
+      uint64_t last = b.model_.milestones().load_start - 1;
       write_at(last + 1, ETN_IRQ_STATUS, ETN_IRQ_PERR);
       read_at(last + 4, ETN_STATUS);
       read_at(last + 6, ETN_PERR_INFO);
