@@ -999,11 +999,14 @@ The runs are given in the following table. Orbits are 40 crossings long.
 Run                    Builds          Crossings Case
 ====================== =============== ========= ================================================
 parity_flip            F64_E16_D6_C4,  800,      flips at every level of both banks, two trees a
-                       F16_E4_D4_C1,   1,200,    level, at the node the events visit most, made in
-                       F32_E5_D5_C2,   1,200,    each bank while it is the shadow or before the
-                       F64_E16_D8_C4   800       lock; a double flip that parity misses; images
-                                                 with bits 15 to 13 of every node field set at
-                                                 random. Each flip must be read by event crossings
+                       F16_E4_D4_C1,   1,200,    level, at the nodes the events visit least and,
+                       F32_E5_D5_C2,   1,200,    for one of the last level, most, made in each
+                       F64_E16_D8_C4   800       bank while it is the shadow or before the lock; a
+                                                 double flip that parity misses; images with bits
+                                                 15 to 13 of every node field set at random. Each
+                                                 flip must be read by event crossings, and each
+                                                 round must have event words with and without
+                                                 PERR
 parity_scrub           F64_E16_D6_C4,  400,      level 0 of two trees always goes left, and flips
                        F16_E4_D4_C1,   400,      in their right halves, the rightmost node of the
                        F32_E5_D5_C2,   400,      last level among them, are read by no event. Each
