@@ -452,13 +452,13 @@ void Bench::test_parity() {
     }
 
     // Most visited node of a level in one tree over the first event lines, or
-    // the least visited one that is read at all, on the tables of a bank with
-    // the flips made so far
+    // the least visited one that one line in 25 still reads, on the tables of
+    // a bank with the flips made so far
     int busy_node(int bank, int slot, int engine, int level, bool most = true) const {
       const Version& version = versions[static_cast<size_t>(bank)].back();
       const ModelTables& t = tables[static_cast<size_t>(version.image)];
       std::vector<int> visits(static_cast<size_t>(1) << level, 0);
-      size_t lines = std::min<size_t>(b.events_.size(), 400);
+      size_t lines = std::min<size_t>(b.events_.size(), 1000);
       for (size_t line = 0; line < lines; ++line) {
         const std::vector<int16_t>& features = b.events_.lines()[line].features;
         if (features.size() < static_cast<size_t>(ETN_FEATURES)) continue;
@@ -475,9 +475,11 @@ void Bench::test_parity() {
       }
       if (most) return static_cast<int>(std::max_element(visits.begin(), visits.end()) - visits.begin());
       int least = -1;
+      int floor = std::max<int>(4, static_cast<int>(lines / 25));
       for (size_t j = 0; j < visits.size(); ++j)
-        if (visits[j] && (least < 0 || visits[j] < visits[static_cast<size_t>(least)])) least = static_cast<int>(j);
-      return least < 0 ? 0 : least;
+        if (visits[j] >= floor && (least < 0 || visits[j] < visits[static_cast<size_t>(least)])) least = static_cast<int>(j);
+      if (least < 0) return static_cast<int>(std::max_element(visits.begin(), visits.end()) - visits.begin());
+      return least;
     }
 
     int active_image() const {
@@ -725,16 +727,17 @@ void Bench::test_parity() {
       b.wait_swap();
     }
 
-    // Words with and without a failure in the words checked since the mark
+    // Classes of event words with and without a failure since the mark
     void expect_mixed(size_t from, const std::string& what) {
       uint64_t failing = 0;
       uint64_t clean = 0;
       for (size_t i = from; i < records.size(); ++i)
-        if (records[i].defined && !records[i].scrub) (records[i].perr ? failing : clean) += 1;
-      std::printf("note: %s: %s: %llu event words with PERR and %llu without\n", b.options_.test.c_str(), what.c_str(),
-                  static_cast<unsigned long long>(failing), static_cast<unsigned long long>(clean));
+        if (records[i].defined && !records[i].scrub)
+          for (int c = 0; c < ETN_CLASSES; ++c) ((records[i].perr >> c) & 1 ? failing : clean) += 1;
+      std::printf("note: %s: %s: %llu classes of event words with PERR and %llu without\n", b.options_.test.c_str(),
+                  what.c_str(), static_cast<unsigned long long>(failing), static_cast<unsigned long long>(clean));
       if (!failing || !clean)
-        b.fail(b.options_.test + ": " + what + ": " + std::to_string(failing) + " words with PERR and " +
+        b.fail(b.options_.test + ": " + what + ": " + std::to_string(failing) + " classes with PERR and " +
                std::to_string(clean) + " without, the case was not exercised");
     }
 
