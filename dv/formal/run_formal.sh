@@ -5,13 +5,14 @@
 #
 # Usage: dv/formal/run_formal.sh [OUTDIR] [PROOF ...]
 # OUTDIR defaults to build/formal. Every task of dv/formal/latency.sby,
-# tree_path.sby, bank.sby, spy_frame*.sby, axi_port*.sby and
-# play_buffer*.sby runs unless proofs are named (file:task or m01). The m01
-# proof runs only when named, because make mutants runs it as the check of
-# its row. FORMAL_JOBS (4) limits the solver runs at once, FORMAL_TIMEOUT
-# (2700) the seconds of each proof and FORMAL_M01_TIMEOUT (1800) those of the
-# m01 group. One line is printed per proof, and the exit status is 0 only
-# when every proof passed.
+# tree_path.sby, bank.sby, parity.sby, scrub_path.sby, spy_frame*.sby,
+# axi_port*.sby and play_buffer*.sby runs unless proofs are named (file:task
+# or m01). The m01 proof runs only when named, because make mutants runs it
+# as the check of its row. FORMAL_JOBS (4) limits the solver runs at once,
+# FORMAL_TIMEOUT (2700) the seconds of each proof, FORMAL_PARITY_TIMEOUT (600)
+# those of each parity and scrub path proof and FORMAL_M01_TIMEOUT (1800)
+# those of the m01 group. One line is printed per proof, and the exit status
+# is 0 only when every proof passed.
 
 set -uo pipefail
 
@@ -23,6 +24,7 @@ shift || true
 selected=("$@")
 jobs=${FORMAL_JOBS:-4}
 limit=${FORMAL_TIMEOUT:-2700}
+parity_limit=${FORMAL_PARITY_TIMEOUT:-600}
 m01_limit=${FORMAL_M01_TIMEOUT:-1800}
 export TMPDIR=${TMPDIR:-/tmp}
 
@@ -43,7 +45,8 @@ out=$(cd "$out" && pwd)
 proofs=()
 shopt -s nullglob
 for file in dv/formal/latency.sby dv/formal/tree_path.sby dv/formal/bank.sby \
-  dv/formal/spy_frame*.sby dv/formal/axi_port*.sby dv/formal/play_buffer*.sby; do
+  dv/formal/parity.sby dv/formal/scrub_path.sby dv/formal/spy_frame*.sby \
+  dv/formal/axi_port*.sby dv/formal/play_buffer*.sby; do
   name=$(basename "$file" .sby)
   if ! mapfile -t tasks < <(sby --dumptasks "$file"); then
     echo "run_formal.sh: cannot read the tasks of $file"
@@ -89,7 +92,11 @@ run_one() {
   else
     local file=dv/formal/${proof%%:*}.sby
     local task=${proof#*:}
-    timeout "$limit" sby -f --prefix "$dir/sby" "$file" ${task:+"$task"} > "$dir/run.log" 2>&1
+    local proof_limit=$limit
+    if [[ $proof == parity:* || $proof == scrub_path:* ]]; then
+      proof_limit=$parity_limit
+    fi
+    timeout "$proof_limit" sby -f --prefix "$dir/sby" "$file" ${task:+"$task"} > "$dir/run.log" 2>&1
     status=$?
   fi
   echo "$status $((SECONDS - start))" > "$dir/exit"
