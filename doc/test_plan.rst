@@ -476,6 +476,93 @@ truncated or skipped frame, on a second frame under back-pressure or on a
 three-line frame. The top-level spy runs check every frame against the spy
 model in simulation.
 
+6.6 Node parity and scrub paths
+-------------------------------
+
+The parity proof (dv/formal/parity.sby) reads etn_model_loader writing one
+etn_engine, with free register fields, bank state and read beats. The node
+tables are replaced by dv/formal/etn_ram_1r1w_watch.sv and
+dv/formal/etn_ram_sp_watch.sv, which store only a watched row of one level in
+both banks, chosen freely at the start, and return a free word of even parity
+for every other read. The leaf tables return free words. Slot starts are
+free and the level stages follow them as in etn_bin_bank, with free bins and
+free forced branches, so every path is taken. No table read meets a write of
+its bank in the same cycle, as the drain rule gives.
+
+Under these rules it is proved without bound that ``csr.inject_take`` is high
+exactly in the write cycle of a LOAD that is neither ignored nor refused
+(``f_take``), that every engine field of a node row on the write bus holds the
+13 image bits, zeros above bit 13 and odd parity exactly in the PARITY_INJECT
+lanes of the injected image word (``f_bus_parity``, ``f_bus_bits``), and that
+the engine's ``fail`` of a slot is set exactly when the slot read the watched
+row and the last write of that row was injected (``f_slot_fail``). A row
+written without injection therefore never reads back as a failure, and an
+injected lane always does. The harness counts the image word from the row
+position on the bus, not from the loader's own count.
+
+The scrub path proof (dv/formal/scrub_path.sby) reads etn_bin_bank driving
+etn_engine, with tables that return free words and no table write. The
+harness writes the beats of each crossing into the three bin banks in turn at
+the phases binning uses, with free bins, tag, model bank, scrub flag and step,
+and any crossing may be left out. For every crossing with the scrub flag set
+it is proved without bound that in each slot s, level l reads the crossing's
+model bank at slot s and node j, where step bits 0 to l - 1 spell j with bit 0
+as its top bit (``f_scrub_node``), and that the leaf read is leaf j of all
+DEPTH step bits (``f_scrub_leaf``). That leaf is the DEPTH-bit reverse of the
+step as a number. The reach task shows the leaf read of slot 9 of a scrub
+crossing whose step bits are all set, in step 66.
+
+The proofs are listed in the following table. Both files run with
+``multiclock on`` because of the clock gates, so one cycle is two steps, and
+run_formal.sh gives each proof 600 s (FORMAL_PARITY_TIMEOUT). The parity
+proof watches the last engine, which at ENGINES 9 is the first lane of the
+second group. At DEPTH 5 level 4 sits in the one-port RAMs.
+
+======================= =============================== ============ ======================= ====== ========
+Proof                   Size                            Engine       Depth                   Result Time (s)
+======================= =============================== ============ ======================= ====== ========
+parity e4_d4            FEATURES 16, ENGINES 4, DEPTH 4 smtbmc yices unbounded, induction 16 PASS   49
+parity e9_d5            FEATURES 16, ENGINES 9, DEPTH 5 smtbmc yices unbounded, induction 16 PASS   62
+scrub_path path_f16_d4  FEATURES 16, DEPTH 4            smtbmc yices unbounded, induction 16 PASS   39
+scrub_path path_f16_d5  FEATURES 16, DEPTH 5            smtbmc yices unbounded, induction 16 PASS   47
+scrub_path reach_f16_d4 FEATURES 16, DEPTH 4            smtbmc yices cover, 80               PASS   26
+======================= =============================== ============ ======================= ====== ========
+
+The times were measured by run_formal.sh with the five proofs alone, four at
+a time. The induction closes with helpers that name signals inside the
+units: the watched word in its table against the word written, the loader's
+injection count and row layout against the harness's own, and the bin bank
+state against the recorded writes. A renamed signal therefore stops the proof
+rather than passing it.
+
+Each property was shown to fail once. With PARITY_BREAK defined for
+read_slang, the watched tables flip bit 0 of every word outside the watched
+row, and parity e4_d4 fails ``f_slot_fail`` in step 14 of its base case. With
+SCRUB_BREAK defined, the harness spells the node with bit 0 last, and
+path_f16_d4 run as a bounded check to 52 steps fails ``f_scrub_node`` at level
+2 in step 44. Neither define is set in the proof files.
+
+The concurrent forms run in simulation are ``a_inject_take``,
+``a_node_field`` and ``a_node_parity`` in etn_model_loader_sva and
+``a_fail_with_slot`` in etn_engine_sva for the parity proof, and
+``a_force_first`` and ``a_force_held`` in etn_bin_bank_sva with
+``a_scrub_row`` and ``a_scrub_leaf`` in etn_engine_sva for the scrub path
+proof. No bound checker asserts that a table returns the word written into
+it, which the proof takes from its own tables.
+
+The proofs leave these cases open:
+
+* A slot that reads two rows of odd parity, because every row but the watched
+  one is even. ``a_fail_with_slot`` checks the OR over the levels in
+  simulation.
+* A trace to a written watched row. Its first write follows the cut rows (257
+  words at FEATURES 16), beyond any cover depth, so the clean and injected
+  read-backs rest on the induction, and the PARITY_BREAK trace reaches the
+  fail port through the other rows.
+* Table writes during a scrub crossing, which the drain rule excludes
+  (``f_write_owner`` of the bank proof), engines other than the one watched,
+  and builds above FEATURES 16 and DEPTH 5.
+
 7. Coverage
 ===========
 
