@@ -434,3 +434,106 @@ below was shown on those paths, and the design was changed as stated.
        ``make formal``, ``bank`` tasks
        ``control``, ``cut`` and ``reach``. OpenSTA on the synthesized
        registers, event input, model loader, decision and playback.
+
+7. Review of parity scrubbing
+=============================
+
+The plan for parity scrubbing of the node tables was reviewed before any
+design work by working concrete cases through it, and once more after the
+first area measurement of one engine with the checks. Every finding below
+was shown with a failing case, and the plan was changed as stated.
+
+.. list-table:: Parity scrubbing findings
+   :header-rows: 1
+   :widths: 6 8 30 28 28
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix, or reason for none
+     - Covered by
+   * - P-1
+     - high
+     - Area: the build with two banks was at 59,854 cells, and parity was
+       estimated at about 2,300 cells once the loader's parity generators,
+       the wider bank selects, the capture and the new registers were
+       counted, which lands near 62,200 against 60,000.
+     - Cells were freed first, as a change of its own measured by
+       ``make synth`` (56,290 cells): storage written rarely or read at
+       fixed cycles moved into 32x46 register files. Engine and level are
+       not captured.
+     - ``make synth``: 58,954 cells with parity scrubbing, 303 RAM macros
+       (Etna-BDT measured results, section 1.1).
+   * - P-2
+     - high
+     - A scrub window at the abort gap and playback of a frame captured from
+       BX 0, switched in at BX 1231, put filled crossings in the window, and
+       120 of them an orbit were not evaluated.
+     - A crossing fed by playback is never a scrub crossing, and no step
+       advances for it (interface specification, section 13.3).
+     - Top-level run ``parity_play_f16`` (two frames of 127 lines, both
+       source switches inside the window), cover points
+       ``meet_play_window`` and ``meet_stream_window``, event input checker
+       (no playback crossing is a scrub crossing).
+   * - P-3
+     - medium
+     - One upset in a root node of slot 4 (class 1) masked every class of
+       every crossing, although classes 0, 2 and 3 summed no leaf of slot 4.
+     - The failure of each slot is steered by the slot class map into a
+       PERR bit per class, and only those classes are masked.
+     - Top-level runs ``parity_flip``, ``parity_flip_f16``,
+       ``parity_flip_f32`` and ``parity_flip_d8`` (every word walked through
+       the tables in the testbench, PERR and trigger bits per class),
+       decision and score reduction checkers.
+   * - P-4
+     - medium
+     - A bank loaded into the shadow with a swap an hour ahead took an upset
+       that no crossing read until after the swap.
+     - While the shadow is valid and no load runs, scrub crossings
+       alternate between the active and the shadow bank (section 13.4).
+     - Top-level run ``parity_shadow_f16`` (flips in a shadow with a swap
+       pending 1,000 orbits ahead, found by scrub crossings of the shadow).
+   * - P-5
+     - medium
+     - A swap in the middle of a pass read steps 0 to 19 of one bank and 20
+       to 31 of the other, and a pass read as finished before its last
+       check had reached the decision.
+     - One step count and one pass count per bank, both restarted by a
+       commit into the bank. A pass is counted in cycle T_SCORE + 1 of its
+       last crossing.
+     - Top-level run ``parity_swap_pass_f16`` (three swaps inside passes,
+       SCRUB_STEP and SCRUB_PASS read around each boundary against the
+       model), ``parity_random`` and ``parity_random_f16``, cover point
+       ``parity_pass``.
+   * - P-6
+     - medium
+     - A LOAD into the former active bank 20 cycles after a swap cleared its
+       sticky error bit, and a failure of a crossing of the old contents
+       then set it again on the new model.
+     - The sticky bit of a bank is cleared at the commit of a load into it,
+       not at the LOAD.
+     - Top-level run ``parity_swap_pass_f16`` (a failing bank swapped out
+       and reloaded 20 cycles after the boundary, the bit set until the
+       commit and clear after it), registers checker.
+   * - P-7
+     - medium
+     - ERR_PARITY held in a register file read its old count in the first
+       cycle after a reset.
+     - The counter row has a flop that reset sets, so a read returns 0 and
+       the next increment writes 1.
+     - Top-level run ``parity_reset_f16`` (every counter, ERR_PARITY and the
+       parity registers read from the first cycle after a reset in a
+       crossing of the window), ``reset_counters``.
+   * - P-8
+     - high
+     - One engine with the checks and forced branches grew by 251 cells,
+       because the node word was registered for the check and the scrub
+       control was pipelined in every engine.
+     - The check is an XOR tree on the selected word beside the compare,
+       with its one-bit result registered, and the scrub flag and step bits
+       come from one control pipeline in the bin banks. Budget about 120
+       cells per engine.
+     - ``make synth``: 1,803 cells for one engine in the whole build, 88
+       more per engine than before parity over all 16. Synthesized alone
+       the engine grew by 129 cells, from 1,691 to 1,820, which is above
+       the budget (Etna-BDT measured results, section 1.1).
