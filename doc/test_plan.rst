@@ -1037,8 +1037,10 @@ parity_reset_f16       F16_E4_D4_C1    600       every counter moved, event and 
                                                  and every counter, ERR_PARITY, SCRUB_STEP,
                                                  SCRUB_PASS, PERR_INFO, PERR_ORBIT, SCRUB and
                                                  PARITY_INJECT read from the first cycle after it
-parity_inject_f16      F16_E4_D4_C1    800       ARM kept by an ignored LOAD, taken by a PARAM
-                                                 load; an injected row of the last level found by
+parity_inject_f16      F16_E4_D4_C1    800       ARM kept by an ignored LOAD and by a write of
+                                                 LOAD and ABORT, taken by a PARAM load; an
+                                                 injected row of the last level, with LANES set
+                                                 above ENGINES as well, found by
                                                  scrubbing, with ERR_PARITY, the PERR bit, ``irq``,
                                                  PERR_INFO and PERR_ORBIT; on an injected level 0
                                                  row, which every crossing reads, the W1C of PERR
@@ -1086,13 +1088,8 @@ shadow, and the runs of section 9.2 check that outcome. The W1C of PERR is
 followed at the AXI4-Lite pins, as in etn_bank_cover. A commit into a bank
 with a failure of that bank in flight cannot occur and has no cover point.
 
-9.4 Open points
+9.4 Limits
 ---------------
-
-Section 13.3 of the interface specification gives the leaf read by a scrub
-crossing as leaf STEP, while level l takes bit l of the step as its branch,
-which by section 5.2 reaches the leaf whose index is the step with its DEPTH
-bits reversed. The runs and the model follow the branch rule.
 
 A flip of the active bank under traffic always meets crossings in flight, so
 the runs flip the active bank only before the lock and reach it otherwise

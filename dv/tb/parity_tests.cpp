@@ -1136,12 +1136,16 @@ void Bench::test_parity() {
       b.command(ETN_CTRL_LOAD);
       b.finish_load();
       if (!(b.read(ETN_PARITY_INJECT) & ETN_INJECT_ARM)) b.fail("parity_inject: ARM cleared by an ignored LOAD");
+      b.command(ETN_CTRL_LOAD | ETN_CTRL_ABORT);
+      b.idle(4);
+      if (!(b.read(ETN_PARITY_INJECT) & ETN_INJECT_ARM)) b.fail("parity_inject: ARM cleared by a write of LOAD and ABORT");
       LoadSpec param = spec_of(b.image_, kImageBase + 8, "PARAM load with ARM set");
       b.load(param);
       if (b.read(ETN_PARITY_INJECT) & ETN_INJECT_ARM) b.fail("parity_inject: ARM still set after a PARAM load");
 
-      // injection into a node row of the last level, found by scrubbing
-      arm(word, 0x5u);
+      // injection into a node row of the last level, found by scrubbing. The
+      // lanes above ENGINES at the reduced builds must have no effect.
+      arm(word, 0x5u | (ETN_ENGINES < 8 ? 0xFFu << ETN_ENGINES : 0u));
       b.set_run(false);
       load(b.image_, kReloadBase, "injected load");
       b.wait_activation();
