@@ -1089,7 +1089,7 @@ followed at the AXI4-Lite pins, as in etn_bank_cover. A commit into a bank
 with a failure of that bank in flight cannot occur and has no cover point.
 
 9.4 Limits
----------------
+----------
 
 A flip of the active bank under traffic always meets crossings in flight, so
 the runs flip the active bank only before the lock and reach it otherwise
