@@ -451,17 +451,17 @@ void Bench::test_parity() {
 #endif
     }
 
-    // Most visited node of a level in one tree over the first event lines, or
-    // the least visited one that one line in 25 still reads, on the tables of
-    // a bank with the flips made so far
-    int busy_node(int bank, int slot, int engine, int level, bool most = true) const {
+    // Visits of the nodes of a level in one tree by the first event lines,
+    // on the tables of a bank with the flips made so far
+    std::vector<int> visits_of(int bank, int slot, int engine, int level, int& lines) const {
       const Version& version = versions[static_cast<size_t>(bank)].back();
       const ModelTables& t = tables[static_cast<size_t>(version.image)];
       std::vector<int> visits(static_cast<size_t>(1) << level, 0);
-      size_t lines = std::min<size_t>(b.events_.size(), 1000);
-      for (size_t line = 0; line < lines; ++line) {
+      lines = 0;
+      for (size_t line = 0; line < std::min<size_t>(b.events_.size(), 1000); ++line) {
         const std::vector<int16_t>& features = b.events_.lines()[line].features;
         if (features.size() < static_cast<size_t>(ETN_FEATURES)) continue;
+        ++lines;
         std::array<int, 64> bins = bins_of(t, features);
         int index = 0;
         for (int l = 0; l < level; ++l) {
@@ -473,13 +473,32 @@ void Bench::test_parity() {
         }
         ++visits[static_cast<size_t>(index)];
       }
-      if (most) return static_cast<int>(std::max_element(visits.begin(), visits.end()) - visits.begin());
-      int least = -1;
-      int floor = std::max<int>(4, static_cast<int>(lines / 25));
-      for (size_t j = 0; j < visits.size(); ++j)
-        if (visits[j] >= floor && (least < 0 || visits[j] < visits[static_cast<size_t>(least)])) least = static_cast<int>(j);
-      if (least < 0) return static_cast<int>(std::max_element(visits.begin(), visits.end()) - visits.begin());
-      return least;
+      return visits;
+    }
+
+    // A node that between one event line in 25 and two in five read, in
+    // the tree given or the next ones, so that event crossings read each
+    // flip and some read none. The most visited node is the fall-back.
+    int pick_node(int bank, int& slot, int& engine, int level) const {
+      for (int tries = 0; tries < kSlotsPerCrossing * ETN_ENGINES; ++tries) {
+        int s = (slot + tries / ETN_ENGINES) % kSlotsPerCrossing;
+        int e = (engine + tries) % ETN_ENGINES;
+        int lines = 0;
+        std::vector<int> visits = visits_of(bank, s, e, level, lines);
+        int best = -1;
+        for (size_t j = 0; j < visits.size(); ++j) {
+          bool fits = visits[j] * 25 >= lines && visits[j] * 5 <= 2 * lines && visits[j] >= 4;
+          if (fits && (best < 0 || visits[j] > visits[static_cast<size_t>(best)])) best = static_cast<int>(j);
+        }
+        if (best >= 0) {
+          slot = s;
+          engine = e;
+          return best;
+        }
+      }
+      int lines = 0;
+      std::vector<int> visits = visits_of(bank, slot, engine, level, lines);
+      return static_cast<int>(std::max_element(visits.begin(), visits.end()) - visits.begin());
     }
 
     int active_image() const {
@@ -704,17 +723,15 @@ void Bench::test_parity() {
     // ===========================================================================
     // Flips at every level in each bank
     // ===========================================================================
-    // Flips of one bank, levels from low to high, two trees a level. The
-    // nodes are the ones the events visit least, one of the last level the
-    // one they visit most, so that event crossings read each of them and
-    // some crossings read none.
+    // Flips of one bank, levels from low to high, two trees a level, or one
+    // with a single class, where every flip masks the one class
     void flip_levels(int bank, int low, int high, int salt) {
       for (int level = low; level <= high; ++level)
-        for (int k = 0; k < 2; ++k) {
+        for (int k = 0; k < (ETN_CLASSES > 1 || level == 0 ? 2 : 1); ++k) {
           int slot = (3 * level + 4 * k + salt) % kSlotsPerCrossing;
           int engine = (level + k * (ETN_ENGINES / 2 + 1) + salt) % ETN_ENGINES;
           if (level == kDepth - 1 && k == 1) engine = ETN_ENGINES - 1;
-          int index = busy_node(bank, slot, engine, level, level == 0 || (k == 1 && level == kDepth - 1));
+          int index = level == 0 ? 0 : pick_node(bank, slot, engine, level);
           int bit = static_cast<int>(pick(kNodeStates));
           flip(bank, engine, level, slot, index, bit,
                "bank " + std::to_string(bank) + " level " + std::to_string(level) + " engine " + std::to_string(engine) +
@@ -760,9 +777,10 @@ void Bench::test_parity() {
       load(noisy_nodes(b.partner_image_, b.options_.seed * 3 + 2), kPartnerBase, "partner model in the shadow");
       flip_levels(second, 1, kDepth - 1, 5);
       int slot = 7 % kSlotsPerCrossing;
-      int index = busy_node(second, slot, 1 % ETN_ENGINES, kDepth - 1);
-      flip(second, 1 % ETN_ENGINES, kDepth - 1, slot, index, 0);
-      flip(second, 1 % ETN_ENGINES, kDepth - 1, slot, index, 13);
+      int engine = 1 % ETN_ENGINES;
+      int index = pick_node(second, slot, engine, kDepth - 1);
+      flip(second, engine, kDepth - 1, slot, index, 0);
+      flip(second, engine, kDepth - 1, slot, index, 13);
       swap_next();
       mark = records.size();
       run_for(round);
