@@ -993,51 +993,52 @@ bits clear in its PERR classes.
 9.2 Runs
 --------
 
-The runs are given in the following table. Orbits are 40 crossings long.
+The runs are given in the following table, with the crossings each ran at
+seed 11. Orbits are 40 crossings long.
 
 ====================== =============== ========= ================================================
 Run                    Builds          Crossings Case
 ====================== =============== ========= ================================================
-parity_flip            F64_E16_D6_C4,  800,      flips at every level of both banks, two trees a
-                       F16_E4_D4_C1,   1,200,    level, at the nodes the events visit least and,
-                       F32_E5_D5_C2,   1,200,    for one of the last level, most, made in each
-                       F64_E16_D8_C4   800       bank while it is the shadow or before the lock; a
-                                                 double flip that parity misses; images with bits
-                                                 15 to 13 of every node field set at random. Each
-                                                 flip must be read by event crossings, and each
-                                                 round must have event words with and without
-                                                 PERR
-parity_scrub           F64_E16_D6_C4,  400,      level 0 of two trees always goes left, and flips
-                       F16_E4_D4_C1,   400,      in their right halves, the rightmost node of the
-                       F32_E5_D5_C2,   400,      last level among them, are read by no event. Each
-                       F64_E16_D8_C4,  600,      must be found by a scrub step of the first pass,
-                       F64_E4_D4_C4    400       and PERR_INFO and PERR_ORBIT must capture the
+parity_flip            F64_E16_D6_C4,  1,682,    flips at every level of both banks, two trees a
+                       F16_E4_D4_C1,   1,383,    level (one above level 0 at a single class), at
+                       F32_E5_D5_C2,   1,461,    nodes that from 1 in 25 to 2 in 5 event lines
+                       F64_E16_D8_C4   2,482     read, made in each bank while it is the shadow
+                                                 or before the lock; a double flip that parity
+                                                 misses; images with bits 15 to 13 of every node
+                                                 field set at random. Each flip must be read by
+                                                 event crossings, and each round must have
+                                                 classes of event words with and without PERR
+parity_scrub           F64_E16_D6_C4,  128,      level 0 of two trees always goes left, and flips
+                       F16_E4_D4_C1,   84,       in their right halves, the rightmost node of the
+                       F32_E5_D5_C2,   92,       last level among them, are read by no event. Each
+                       F64_E16_D8_C4,  324,      must be found by a scrub step of the first pass,
+                       F64_E4_D4_C4    84        and PERR_INFO and PERR_ORBIT must capture the
                                                  first failing scrub word
-parity_shadow_f16      F16_E4_D4_C1    600       flips in a valid shadow with a swap pending 1,000
+parity_shadow_f16      F16_E4_D4_C1    345       flips in a valid shadow with a swap pending 1,000
                                                  orbits ahead, found by scrub crossings of the
                                                  shadow before the swap; then a LOAD of the shadow
                                                  in cycle 0 of a scrub crossing that takes it, and
                                                  one while such a crossing is in flight, each
                                                  starting in cycle T_SCORE + 1 of it, with no
                                                  scrub crossing of the shadow during the loads
-parity_play_f16        F16_E4_D4_C1    800       two playback frames of 127 lines each with the
+parity_play_f16        F16_E4_D4_C1    513       two playback frames of 127 lines each with the
                                                  window enabled, and both source switches in it:
                                                  no playback crossing is a scrub crossing, scrub
                                                  crossings before and after, the steps unchanged
                                                  across the playback
-parity_swap_pass_f16   F16_E4_D4_C1    800       three swaps inside passes, SCRUB_STEP read at
+parity_swap_pass_f16   F16_E4_D4_C1    567       three swaps inside passes, SCRUB_STEP read at
                                                  b - 1 and b + 1 and SCRUB_PASS at b + 3 of each
                                                  boundary b; a bank failing in every crossing is
                                                  swapped out and reloaded by a LOAD 20 cycles after
                                                  the boundary, with a W1C of PERR in the cycle
                                                  after its last decision: the sticky bit stays set
                                                  until the commit and clears at it
-parity_reset_f16       F16_E4_D4_C1    600       every counter moved, event and scrub failures and
+parity_reset_f16       F16_E4_D4_C1    618       every counter moved, event and scrub failures and
                                                  a pass, then a reset in a crossing of the window
                                                  and every counter, ERR_PARITY, SCRUB_STEP,
                                                  SCRUB_PASS, PERR_INFO, PERR_ORBIT, SCRUB and
                                                  PARITY_INJECT read from the first cycle after it
-parity_inject_f16      F16_E4_D4_C1    800       ARM kept by an ignored LOAD and by a write of
+parity_inject_f16      F16_E4_D4_C1    552       ARM kept by an ignored LOAD and by a write of
                                                  LOAD and ABORT, taken by a PARAM load; an
                                                  injected row of the last level, with LANES set
                                                  above ENGINES as well, found by
@@ -1047,19 +1048,19 @@ parity_inject_f16      F16_E4_D4_C1    800       ARM kept by an ignored LOAD and
                                                  and the clear of ERR_PARITY at every phase; a
                                                  leaf row named, which injects nothing; reloads
                                                  that clear both sticky bits
-parity_invalid_f16     F16_E4_D4_C1    400       flips in both banks before any load, scrubbing on
+parity_invalid_f16     F16_E4_D4_C1    390       flips in both banks before any load, scrubbing on
                                                  before the lock, the first load injected: no
                                                  failure counted before its commit; a shadow load
                                                  during which no crossing takes the shadow
-parity_window_f16      F16_E4_D4_C1    600       a window that wraps, EN and then the window
+parity_window_f16      F16_E4_D4_C1    646       a window that wraps, EN and then the window
                                                  written at every phase of a crossing whose next
                                                  one changes by it, a swap at BX 0 inside a
                                                  wrapping window, a reset in a crossing of the
                                                  window with the scrub registers read in the first
                                                  cycle after it; every word's status against the
                                                  SCRUB value in force at its cycle 0
-parity_random_f16,     F16_E4_D4_C1,   20,000    flips of the shadow, injected and clean loads,
-parity_random          F64_E16_D6_C4             swaps, windows, scrub stops, W1C of PERR,
+parity_random_f16,     F16_E4_D4_C1,   19,579,   flips of the shadow, injected and clean loads,
+parity_random          F64_E16_D6_C4   19,758    swaps, windows, scrub stops, W1C of PERR,
                                                  ERR_PARITY clears, RUN changes and resets at
                                                  random times, with ``irq`` checked in every cycle
 ====================== =============== ========= ================================================
