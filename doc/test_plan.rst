@@ -1033,7 +1033,8 @@ parity_swap_pass_f16   F16_E4_D4_C1    567       three swaps inside passes, SCRU
                                                  the boundary, with a W1C of PERR in the cycle
                                                  after its last decision: the sticky bit stays set
                                                  until the commit and clears at it
-parity_reset_f16       F16_E4_D4_C1    618       every counter moved, event and scrub failures and
+parity_reset_f16       F16_E4_D4_C1    618       the counters moved by the traffic of
+                                                 reset_counters, event and scrub failures and
                                                  a pass, then a reset in a crossing of the window
                                                  and every counter, ERR_PARITY, SCRUB_STEP,
                                                  SCRUB_PASS, PERR_INFO, PERR_ORBIT, SCRUB and

@@ -1006,7 +1006,12 @@ void Bench::test_parity() {
       // swaps at boundaries where the step of the active bank is inside a pass
       for (int swap = 0; swap < 3; ++swap) {
         run_for(kParityOrbit / 2 + static_cast<int64_t>(pick(kParityOrbit)));
-        b.wait_until([&] { return b.model_.bx() + 12 < kParityOrbit; }, kParityOrbit * kPhases, "room before the boundary");
+        b.wait_until(
+            [&] {
+              uint32_t step = ETN_SCRUB_STEP_OF(b.model_.parity().scrub_step, b.model_.active_bank());
+              return b.model_.bx() + 12 < kParityOrbit && (step & (kPass - 1)) != 0;
+            },
+            4 * kParityOrbit * kPhases, "room before the boundary with a pass under way");
         uint32_t steps = b.read(ETN_SCRUB_STEP);
         int active = b.model_.active_bank();
         std::printf("note: parity_swap_pass: swap %d with STEP%d %u and STEP%d %u\n", swap, active,
@@ -1385,13 +1390,18 @@ void Bench::test_parity() {
       check_records("before reset");
       idle_port();
       std::vector<ReadHandle> reads;
+      uint64_t released = 0;
       b.reset(3, [&] {
+        released = b.cycle_;
         for (uint32_t addr : {ETN_SCRUB, ETN_SCRUB_STEP, ETN_SCRUB_PASS, ETN_ERR_PARITY, ETN_PERR_INFO}) {
           reads.push_back(b.axil_.read(addr, 0));
           reads.back()->r_hold = 0;
         }
       });
       b.wait_until([&] { return reads.back()->done; }, kAccessLimit, "reads after reset");
+      if (reads.front()->ar_cycle != released)
+        b.fail("parity_window: the first read after reset was accepted at cycle " +
+               std::to_string(reads.front()->ar_cycle) + ", not in the first cycle " + std::to_string(released));
       for (const ReadHandle& read : reads)
         if (read->rdata != 0)
           b.fail("parity_window: " + std::string(find_reg(read->addr)->name) + " reads " + hex(read->rdata) + " after reset");
