@@ -521,11 +521,11 @@ second group. At DEPTH 5 level 4 sits in the one-port RAMs.
 ======================= =============================== ============ ======================= ====== ========
 Proof                   Size                            Engine       Depth                   Result Time (s)
 ======================= =============================== ============ ======================= ====== ========
-parity e4_d4            FEATURES 16, ENGINES 4, DEPTH 4 smtbmc yices unbounded, induction 16 PASS   49
-parity e9_d5            FEATURES 16, ENGINES 9, DEPTH 5 smtbmc yices unbounded, induction 16 PASS   62
-scrub_path path_f16_d4  FEATURES 16, DEPTH 4            smtbmc yices unbounded, induction 16 PASS   39
-scrub_path path_f16_d5  FEATURES 16, DEPTH 5            smtbmc yices unbounded, induction 16 PASS   47
-scrub_path reach_f16_d4 FEATURES 16, DEPTH 4            smtbmc yices cover, 80               PASS   26
+parity e4_d4            FEATURES 16, ENGINES 4, DEPTH 4 smtbmc yices unbounded, induction 16 PASS   67
+parity e9_d5            FEATURES 16, ENGINES 9, DEPTH 5 smtbmc yices unbounded, induction 16 PASS   89
+scrub_path path_f16_d4  FEATURES 16, DEPTH 4            smtbmc yices unbounded, induction 16 PASS   59
+scrub_path path_f16_d5  FEATURES 16, DEPTH 5            smtbmc yices unbounded, induction 16 PASS   64
+scrub_path reach_f16_d4 FEATURES 16, DEPTH 4            smtbmc yices cover, 80               PASS   35
 ======================= =============================== ============ ======================= ====== ========
 
 The times were measured by run_formal.sh with the five proofs alone, four at
