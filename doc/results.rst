@@ -22,23 +22,23 @@ which took ``make synth`` from about an hour to about 8 minutes.
 The cells of each unit from ``make synth`` are given in the following table.
 Cells are standard cells outside the RAM macros.
 
-================  ======  ==========  ==========
-Unit               Cells  Sequential  RAM macros
-================  ======  ==========  ==========
-etn_event_in       1,402         189           3
-etn_binning        4,714       1,038          68
-etn_bin_bank       5,341       1,480           0
-engines (16)      27,448         624         208
-etn_score_reduce   1,744         200           3
-etn_decision       1,158         190           3
-etn_latency_seq       29           5           3
-etn_model_loader   3,929         495           0
-etn_spy            4,528         467           9
-etn_playback       1,828         358           4
-etn_axi_port       1,017         218           0
-etn_regs           3,152         800           2
-total             56,290       6,064         303
-================  ======  ==========  ==========
+================  ======  ==========  ==========  ===============
+Unit               Cells  Sequential  RAM macros  Before parity
+================  ======  ==========  ==========  ===============
+etn_event_in       1,736         222           3            1,402
+etn_binning        4,764       1,092          68            4,714
+etn_bin_bank       5,424       1,501           0            5,341
+engines (16)      28,856         736         208           27,448
+etn_score_reduce   1,701         208           3            1,744
+etn_decision       1,252         203           3            1,158
+etn_latency_seq       28           5           3               29
+etn_model_loader   4,338         520           0            3,929
+etn_spy            4,562         467           9            4,528
+etn_playback       1,805         358           4            1,828
+etn_axi_port       1,017         218           0            1,017
+etn_regs           3,471         919           2            3,152
+total             58,954       6,449         303           56,290
+================  ======  ==========  ==========  ===============
 
 Storage that is written rarely or read at fixed cycles is held in 32x46
 register files: the words of the latency sequencer, the crossing labels and
@@ -50,12 +50,20 @@ ports (``SYNTH_INSBUF`` of syn/config.mk), which took about 1,000 cells out
 of the count. Units whose RTL did not change moved by up to about 150 cells
 between synthesis runs.
 
-The parity checks and forced branches of parity scrubbing were added to one
-engine in a copy of the RTL outside the product and synthesized alone. The
-engine grew from 1,697 to 1,948 cells, 4,016 cells for the 16 engines, and
-its worst setup slack fell from +591 to +484 ps. That is about twice the
-engines' share of the plan's estimate, so the build with parity is expected
-near 61,000 cells before the rest of parity scrubbing is added.
+The last column gives the cells of the same run on the RTL of commit
+4c17e29, before parity scrubbing. Parity scrubbing added 2,664 cells in all.
+In the whole build one engine holds 1,803 cells, 88 more than the average
+engine before parity. Synthesized alone by the flow's synthesis step
+(``ETN_UNIT=engine``), the engine grew from 1,691 to 1,820 cells, 129 cells
+against the budget of about 120, and its worst setup slack before placement
+went from +618 to +642 ps. The XOR tree of the parity check sits in the bin
+select, where it takes the cut bits in the inverted form that the compare
+already uses. The engine first built with the tree beside the bank select
+had grown by 265 cells, because synthesis merged the tree into the select.
+
+An earlier trial of the checks, which registered the whole node word for
+the check and kept the scrub control in every engine, grew the engine by 251
+cells.
 
 1.2 Timing before placement
 ---------------------------
@@ -67,8 +75,8 @@ layouts of section 3.
 ==============================  ===========
 Figure                          Value
 ==============================  ===========
-Worst setup slack, WC, 400 MHz  +501 ps
-Failing setup endpoints         0 of 14,628
+Worst setup slack, WC, 400 MHz  +386 ps
+Failing setup endpoints         0 of 15,170
 Wire parasitics                 none
 Hold                            not checked
 ==============================  ===========
