@@ -1153,10 +1153,11 @@ parity_random          F64_E16_D6_C4   19,758    swaps, windows, scrub stops, W1
                                                  random times, with ``irq`` checked in every cycle
 ====================== =============== ========= ================================================
 
-The random runs fail when a kind of action, event failures, scrub failures
-or a pass did not occur. They are swept over seeds with ``make sweep
-SEEDS=1-20 SWEEP_RUNS='^parity_random(_f16)?$' SWEEP_BUILDS='own
-F16_E4_D4_C1'``.
+The random runs go on past their length, up to three times it, until every
+kind of action has occurred, and fail when a kind of action, event failures,
+scrub failures or a pass did not occur. They are swept over seeds with
+``make sweep SEEDS=1-50 SWEEP_RUNS='^parity_random(_f16)?$'
+SWEEP_BUILDS='own F16_E4_D4_C1'``.
 
 At every commit of these runs, every node word of the loaded
 bank is read through the backdoor and compared with the image, its parity

@@ -1476,7 +1476,16 @@ void Bench::test_parity() {
       b.start_stream();
       uint64_t begin_cycle = b.cycle_;
       uint64_t length = b.options_.crossings * kPhases;
-      while (b.cycle_ - begin_cycle < length) {
+
+      // The run goes on past its length, up to three times it, until every
+      // kind of action has occurred. A load at the default build takes about
+      // a thousand crossings, so resets are rare there.
+      auto actions_done = [&] {
+        for (int kind = 0; kind < kEventFailures; ++kind)
+          if (!done[static_cast<size_t>(kind)]) return false;
+        return true;
+      };
+      while (b.cycle_ - begin_cycle < length || (!actions_done() && b.cycle_ - begin_cycle < 3 * length)) {
         run_for(1 + static_cast<int64_t>(pick(3 * kParityOrbit)));
         b.idle(pick(kPhases));
         idle_port();
@@ -1540,7 +1549,9 @@ void Bench::test_parity() {
         counts += std::string(kind ? ", " : "") + std::to_string(done[static_cast<size_t>(kind)]) + " " + names[kind];
         if (!done[static_cast<size_t>(kind)]) missed += std::string(missed.empty() ? "" : ", ") + names[kind];
       }
-      std::printf("note: parity_random: %s\n", counts.c_str());
+      std::printf("note: parity_random: %llu crossings of run time (length %llu) with %s\n",
+                  static_cast<unsigned long long>((b.cycle_ - begin_cycle) / kPhases),
+                  static_cast<unsigned long long>(b.options_.crossings), counts.c_str());
       b.irq_report("parity_random");
       if (!missed.empty()) b.fail("parity_random: no " + missed + ", the case was not exercised");
     }
