@@ -98,6 +98,14 @@ ETN_CORE_SIDE_binning  = 277
 ETN_CORE_SIDE_event_in = 90
 ETN_CORE_SIDE_playback = 110
 
+# Score reduction, the decision and the latency sequencer hold three 32x46
+# register files each. At 30 % utilization their cores are 32 to 44 um wide,
+# and the macro placer finds no room for the three macros with their 5 um
+# halos (MPL-0003, MPL-0065), so they get 60 um of core.
+ETN_CORE_SIDE_score_reduce = 70
+ETN_CORE_SIDE_decision     = 70
+ETN_CORE_SIDE_latency_seq  = 70
+
 # With two model banks the lane's last cut RAM holds 1,024 words and maps to
 # the 2048x39 macro, 166.6 um tall, which needs 177 um of core with its halos
 ETN_CORE_SIDE_bin_lane = 200
