@@ -203,14 +203,17 @@ pnr_args     = DESIGN_CONFIG=$(abspath syn/config.mk) ETN_ROOT=$(CURDIR) ETN_UNI
 pnr: $(addprefix pnr-,$(if $(UNIT),$(UNIT),$(PNR_UNITS)))
 
 # The flow tracks only the RTL files, so earlier results are removed first.
-# PNR_RESUME=1 keeps them, to finish a run that stopped.
+# PNR_RESUME=1 keeps them, to finish a run that stopped. The flow's own make
+# runs with -j1, because under a parallel parent it asks for the floorplan
+# SDC before the floorplan step has written it.
+FLOW_MAKE    = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile
 pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }
 	@test -n "$(filter $*,$(PNR_UNITS) $(PNR_OTHERS))" || { echo "unknown unit $*, units: $(PNR_UNITS) $(PNR_OTHERS)"; exit 1; }
 	@mkdir -p $(PNR_WORK)/$*
-	$(if $(filter 1,$(PNR_RESUME)),,cd $(PNR_WORK)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile $(call pnr_args,$*) clean_all)
-	cd $(PNR_WORK)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile $(call pnr_args,$*) NUM_CORES=$(PNR_CORES)
-	cd $(PNR_WORK)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile $(call pnr_args,$*) \
+	$(if $(filter 1,$(PNR_RESUME)),,cd $(PNR_WORK)/$* && $(FLOW_MAKE) $(call pnr_args,$*) clean_all)
+	cd $(PNR_WORK)/$* && $(FLOW_MAKE) $(call pnr_args,$*) NUM_CORES=$(PNR_CORES)
+	cd $(PNR_WORK)/$* && $(FLOW_MAKE) $(call pnr_args,$*) \
 	  run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=pnr_sta > /dev/null
 	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK)/$* --design etn_$*
 
