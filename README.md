@@ -6,15 +6,18 @@ crossing. Every crossing it bins 64 signed 16-bit features into 7-bit bins,
 evaluates 160 trees of depth 6 on 16 time-multiplexed engines, sums the leaves
 per class, decides, and releases a 128-bit trigger word exactly 9 crossings
 (90 cycles) after the event arrived. Models are loaded over AXI4 into two
-banks and swapped at an orbit boundary. A spy and a playback unit connect the
-event path to host memory, and software sees AXI4-Lite registers.
+banks and swapped at an orbit boundary. The node tables of both banks carry
+parity, checked on every read and by scrub crossings placed in an empty part
+of the orbit. A spy and a playback unit connect the event path to host
+memory, and software sees AXI4-Lite registers.
 
 ```
  orbit ─┐
  stream ┴► event_in ──► binning ──► bin_bank ──► engines x16 ──► score_reduce
  (128b)    timebase     8 lanes     3 banks      10 trees each     adder tree
            framer       7 steps     in flops     node/leaf RAMs    18-bit sat
-           buffer                                                      │
+           buffer                   scrub steps  node parity       PERR per class
+           scrub pick                                                  │
                                                                        ▼
  trig_word ◄── latency_seq ◄───────────────────────────────────── decision
  (cycle 90)    6 words                                           mask, prescale
@@ -39,7 +42,7 @@ and the [Etna-BDT measured results](doc/results.rst) are beside it in doc/.
 | `make elab` | Yosys (read_slang) elaboration: no latch, loop, undriven or multiply driven net |
 | `make test SEED=11` | tool self-test, unit testbenches and top-level harness runs from coverage builds with assertions on, onnxruntime check |
 | `make coverage` | line, branch and cover-point coverage over the test list and unit testbenches, read from the counts of the last `make test` when its seed and sources match, else from new instrumented runs |
-| `make formal` | SymbiYosys proofs of latency, tree path, AXI4 port, playback buffer, spy frames and model bank ownership |
+| `make formal` | SymbiYosys proofs of latency, tree path, AXI4 port, playback buffer, spy frames, model bank ownership, node parity and the reads of scrub crossings |
 | `make mutants` | planted-fault runs against their tests, and the proofs of those proved equivalent (m01, m42, m46) |
 | `make sweep` | random top-level runs over many seeds at their own build and at F16_E4_D4_C1 |
 | `make synth` | OpenROAD flow synthesis of the default build on ASAP7, cells per unit and setup timing |
@@ -93,6 +96,15 @@ The following features are built and run in the top-level tests.
   at the next crossing boundary when RUN is clear or no valid bank is active,
   and otherwise at the orbit boundary given by SWAP_ORBIT after a SWAP. Each
   trigger word and spy record carries the bank of its crossing.
+- Parity scrubbing of the node tables (interface specification, section
+  13). The loader writes an even-parity bit with every node word, and every
+  node read is checked. A failure sets the PERR bit of each class whose
+  slots read the failing word, masks only those trigger bits, and is counted,
+  captured and raised as an interrupt, with a sticky error bit per bank. Scrub
+  crossings in a BX window read every node row of the active bank and of a
+  valid shadow bank along forced paths, one step a crossing, with a step and
+  a pass count per bank. A test register writes one node row of the next
+  load with its parity inverted.
 - Builds from FEATURES 16 to 64, ENGINES 4 to 16, DEPTH 4 to 8 and CLASSES 1
   to 4.
 
