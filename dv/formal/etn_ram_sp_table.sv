@@ -26,7 +26,7 @@ module etn_ram_sp
 
   assign unused_inputs = ^{we, wdata};
 
-  if (WIDTH == NODE_W) begin : g_node
+  if (WIDTH == NODE_RAM_W) begin : g_node
     assign content = {WORDS{etn_tree_path_check.node}};
   end else begin : g_cut
     assign content = etn_tree_path_check.cut_rows[AddrW][WORDS*WIDTH-1:0];

@@ -29,7 +29,9 @@ module etn_tree_path_check
 
     // level inputs
     input logic [FEATURES*BIN_W-1:0] bin_values,
-    input logic [        SLOT_W-1:0] slot
+    input logic [        SLOT_W-1:0] slot,
+    input logic                      scrub,
+    input logic                      scrub_branch
 );
 
   localparam int BeatW = $clog2(Beats);
@@ -45,7 +47,7 @@ module etn_tree_path_check
   // The tables hold their value from a free start, so the solver takes them as
   // constants.
   logic [MODEL_BANKS-1:0][Beats-1:0][Cuts-1:0][CUT_W-1:0] cuts;
-  logic [     NODE_W-1:0]                                 node;
+  logic [ NODE_RAM_W-1:0]                                 node;
 
   always_ff @(posedge clk) begin
     cuts <= cuts;
@@ -178,19 +180,23 @@ module etn_tree_path_check
       .FEATURES(FEATURES),
       .LEVEL   (0)
   ) u_level (
-      .clk       (clk),
-      .read      (1'b1),
-      .slot      (slot),
-      .path      (1'b0),
-      .read_bank (1'b0),
-      .bin_values(bin_values),
-      .path_next (branch),
-      .load_we   (1'b0),
-      .load_bank (1'b0),
-      .load_row  ('0),
-      .load_data ('0),
-      .ram_write ('0),
-      .ram_read  ('0)
+      .clk         (clk),
+      .read        (1'b1),
+      .slot        (slot),
+      .path        (1'b0),
+      .read_bank   (1'b0),
+      .bin_values  (bin_values),
+      .scrub       (scrub),
+      .scrub_branch(scrub_branch),
+      .path_next   (branch),
+      .fail_in     (1'b0),
+      .fail_out    (),
+      .load_we     (1'b0),
+      .load_bank   (1'b0),
+      .load_row    ('0),
+      .load_data   ('0),
+      .ram_write   ('0),
+      .ram_read    ('0)
   );
 
   always_comb begin
@@ -200,13 +206,14 @@ module etn_tree_path_check
     end
   end
 
-  // A feature index at or above FEATURES reads bin 0, and ties go left
+  // A feature index at or above FEATURES reads bin 0, and ties go left. A
+  // scrub crossing takes its forced branch whatever the node holds.
   assign left = (int'(fidx) >= FEATURES) || (picked <= node_cut);
 
   always_comb begin
     assume (slot < SLOT_W'(SLOTS));
     if (CHECK == Level && !first) begin
-      assert (branch[0] == !left);
+      assert (branch[0] == (scrub ? scrub_branch : !left));
     end
   end
 
