@@ -41,7 +41,7 @@ def union(items):
     return " ".join(f"*/{item} */*.{item} %u" for item in items) + " %u" * (len(items) - 1)
 if task == "reach":
     output("chformal -assert -remove")
-    output("select -assert-count 6 t:$check r:FLAVOR=cover %i")
+    output("select -assert-count 7 t:$check r:FLAVOR=cover %i")
 else:
     names = groups[task or "control"].split()
     keep = union(names + helpers[task or "control"])

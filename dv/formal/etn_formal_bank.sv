@@ -33,6 +33,14 @@ module etn_formal_bank
     input logic [          31:0] model_stride,
     input logic [   ORBIT_W-1:0] swap_orbit,
 
+    // scrub window and parity injection, free in every cycle
+    input logic                    scrub_en,
+    input logic [        BX_W-1:0] scrub_first,
+    input logic [        BX_W-1:0] scrub_last,
+    input logic                    inject_arm,
+    input logic [  INJ_WORD_W-1:0] inject_word,
+    input logic [ENGINE_GROUP-1:0] inject_lanes,
+
     // CTRL writes
     input logic write,
     input logic write_load,
@@ -72,6 +80,12 @@ module etn_formal_bank
   assign csr.model_len             = model_len;
   assign csr.model_line            = model_line;
   assign csr.model_stride          = model_stride;
+  assign csr.scrub_en              = scrub_en;
+  assign csr.scrub_first           = scrub_first;
+  assign csr.scrub_last            = scrub_last;
+  assign csr.inject_arm            = inject_arm;
+  assign csr.inject_word           = inject_word;
+  assign csr.inject_lanes          = inject_lanes;
   assign csr.load_req              = write && write_load && !write_abort;
   assign csr.abort_req             = write && write_abort;
   assign model_bank.swap_req       = write && write_swap && !write_abort;
@@ -234,10 +248,24 @@ module etn_formal_bank
   logic                   cycle1;
   logic [MODEL_BANKS-1:0] cycle0_valid;
   logic                   target;
+  logic                   in_window;
+  logic                   cycle0_scrub;
+  logic                   cycle0_busy;
+  logic                   alternate;
+  logic                   shadow_open;
+  logic                   take_shadow;
+  logic                   taken_bank;
+  logic                   taken_shadow;
+  logic                   taken_scrub;
 
   // An orbit boundary with a swap pending, from the count on the port
   assign swap_point = pending && locked && phase == '0 && csr.bx == '0 &&
       csr.orbit == last_orbit + 1'b1;
+
+  // Scrub crossing by the BX of its word, which the port shows in cycle 0
+  assign in_window = (scrub_first <= scrub_last) ?
+      (csr.bx >= scrub_first && csr.bx <= scrub_last) :
+      (csr.bx >= scrub_first || csr.bx <= scrub_last);
 
   always_ff @(posedge clk) begin
     marker          <= rst_n && orbit;
@@ -248,18 +276,37 @@ module etn_formal_bank
     last_swap_point <= swap_point;
     cycle1          <= rst_n && cycle0;
     cycle0_valid    <= valid;
+    cycle0_scrub    <= scrub_en && in_window && !play_source;
+    cycle0_busy     <= csr.load_busy;
     if (rst_n && load_accept) target <= activating ? active : !active;
   end
 
-  // Bank and valid bit each crossing took, kept for two crossings by the low
-  // bit of the sequence number
+  // Bank taken, known in cycle 1 once the active bank of cycle 0 shows. A
+  // scrub crossing takes the shadow every second time it is open.
+  assign shadow_open = cycle0_scrub && cycle0_valid[!active] && !cycle0_busy;
+  assign take_shadow = shadow_open && alternate;
+  assign taken_bank  = active ^ take_shadow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) alternate <= 1'b0;
+    else if (cycle1 && shadow_open) alternate <= !alternate;
+    if (cycle1) begin
+      taken_shadow <= take_shadow;
+      taken_scrub  <= cycle0_scrub;
+    end
+  end
+
+  // Bank, valid bit and scrub flag of each crossing, kept for two crossings
+  // by the low bit of the sequence number
   logic crossing_bank [2];
   logic crossing_valid[2];
+  logic crossing_scrub[2];
 
   always_ff @(posedge clk) begin
     if (rst_n && cycle1) begin
-      crossing_bank[timebase.xseq[0]]  <= active;
-      crossing_valid[timebase.xseq[0]] <= cycle0_valid[active];
+      crossing_bank[timebase.xseq[0]]  <= taken_bank;
+      crossing_valid[timebase.xseq[0]] <= cycle0_valid[taken_bank];
+      crossing_scrub[timebase.xseq[0]] <= cycle0_scrub;
     end
   end
 
@@ -278,25 +325,21 @@ module etn_formal_bank
     reset_gone   <= rst_n && last_rst_n;
     for (int b = 0; b < MODEL_BANKS; b++) begin
       if (!rst_n) since_take[b] <= SinceFar;
-      else if (cycle1 && active == 1'(b)) since_take[b] <= SinceW'(2);
+      else if (cycle1 && taken_bank == 1'(b)) since_take[b] <= SinceW'(2);
       else if (since_take[b] != SinceFar) since_take[b] <= since_take[b] + 1'b1;
     end
   end
 
   for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_expected
-    assign reading_expected[b] = (cycle1 && active == 1'(b)) ||
+    assign reading_expected[b] = (cycle1 && taken_bank == 1'(b)) ||
         (since_take[b] != SinceFar && int'(since_take[b]) - 1 <= TScore);
   end
 
-  // The event input counts the age of the former bank only, and the active
-  // bank was taken by the crossing in flight
-  logic [SinceW-1:0] former_since;
-  logic [SinceW-1:0] former_age;
-  logic [SinceW-1:0] active_since;
+  // The event input counts the age of each bank from the cycle 0 of the
+  // last crossing that took it, and the crossing in flight took its own bank
+  logic [SinceW-1:0] crossing_since;
 
-  assign former_since = since_take[!active];
-  assign former_age   = SinceW'(u_event_in.former_age_q);
-  assign active_since = since_take[active];
+  assign crossing_since = since_take[u_event_in.xing_model_bank_q];
 
   always_comb begin
     if (!clk && settled && rst_n && reset_gone) begin
@@ -305,12 +348,24 @@ module etn_formal_bank
           && since_take[1] >= SinceW'(2) && since_take[1] <= SinceFar
           && (locked ? cycle1 == (phase == PHASE_W'(1)) : (!cycle1
           && since_take[0] == SinceFar && since_take[1] == SinceFar)));
-      h_former_age :
-      assert (former_age == ((former_since != SinceFar && int'(former_since) <= TScore) ?
-          former_since : '0));
-      h_active_since :
+      h_crossing_since :
       assert (!locked || phase == PHASE_W'(1) ||
-          active_since == ((phase == '0) ? SinceW'(XING_CYCLES) : SinceW'(phase)));
+          crossing_since == ((phase == '0) ? SinceW'(XING_CYCLES) : SinceW'(phase)));
+      h_alternate : assert (u_event_in.alternate_q == (alternate ^ (cycle1 && shadow_open)));
+    end
+  end
+
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_age
+    logic [SinceW-1:0] read_age;
+
+    assign read_age = SinceW'(u_event_in.read_age_q[b]);
+
+    always_comb begin
+      if (!clk && settled && rst_n && reset_gone) begin
+        h_read_age :
+        assert (read_age == ((cycle1 && taken_bank == 1'(b)) ? SinceW'(1) :
+            (int'(since_take[b]) <= TScore) ? since_take[b] : '0));
+      end
     end
   end
 
@@ -331,9 +386,11 @@ module etn_formal_bank
       // one bank per crossing
       f_meta_bank :
       assert (!rst_n || !meta.valid || (meta.meta.model_bank == crossing_bank[meta.tag[0]]
-          && meta.meta.model_valid == crossing_valid[meta.tag[0]]));
+          && meta.meta.model_valid == crossing_valid[meta.tag[0]]
+          && meta.meta.scrub == crossing_scrub[meta.tag[0]]));
       f_feat_bank :
-      assert (!rst_n || !(feat.valid || feat.lead) || feat.model_bank == crossing_bank[feat.tag[0]]);
+      assert (!rst_n || !(feat.valid || feat.lead) || (feat.model_bank == crossing_bank[feat.tag[0]]
+          && feat.scrub == crossing_scrub[feat.tag[0]]));
 
       // swap point and changes of the active bank
       f_swap_point : assert (!rst_n || !model_bank.swap_done || last_swap_point);
@@ -384,17 +441,26 @@ module etn_formal_bank
           && !u_loader.finish_ok));
       h_timebase :
       assert (phase < PHASE_W'(XING_CYCLES) && (locked || (phase == '0 && timebase.xseq == '0
-          && timebase.age == '0)) && (!locked || timebase.age != '0 || (phase != '0
+          && timebase.age == '0 && csr.bx == '0)) && (!locked || timebase.age != '0 || (phase != '0
           && timebase.xseq == '0)));
-      h_crossing : assert (!locked || phase == '0 || u_event_in.xing_model_bank_q == active);
+      h_crossing :
+      assert (!locked || phase == '0 || (phase == PHASE_W'(1) ?
+          (u_event_in.xing_model_bank_q == taken_bank && u_event_in.xing_scrub_q == cycle0_scrub) :
+          (u_event_in.xing_model_bank_q == (active ^ taken_shadow)
+          && u_event_in.xing_scrub_q == taken_scrub)));
+      h_taken :
+      assert (!locked || phase == '0 || phase == PHASE_W'(1) || ((!taken_shadow || taken_scrub)
+          && !(activating && taken_shadow)));
       h_recorded :
       assert (!locked || phase == '0 || phase == PHASE_W'(1) || (
           crossing_bank[timebase.xseq[0]] == u_event_in.xing_model_bank_q
-          && crossing_valid[timebase.xseq[0]] == u_event_in.xing_model_valid_q));
+          && crossing_valid[timebase.xseq[0]] == u_event_in.xing_model_valid_q
+          && crossing_scrub[timebase.xseq[0]] == u_event_in.xing_scrub_q));
       h_labels :
       assert (!labels_live || (label_tag == timebase.xseq - 1'b1
           && labels.model_bank == crossing_bank[label_tag[0]]
-          && labels.model_valid == crossing_valid[label_tag[0]]));
+          && labels.model_valid == crossing_valid[label_tag[0]]
+          && labels.scrub == crossing_scrub[label_tag[0]]));
       h_ports :
       assert ((!meta.valid || (locked && phase == PHASE_W'(1) && timebase.age != '0))
           && (!feat.valid || labels_live));
@@ -547,6 +613,7 @@ module etn_formal_bank
       r_meta : cover (meta.valid && meta.tag == '0);
       r_feat : cover (feat.valid && feat.tag == '0 && feat.last);
       r_swap_refused : cover (model_bank.swap_err && locked);
+      r_scrub : cover (meta.valid && meta.meta.scrub && meta.meta.status == EV_SCRUB);
     end
   end
 
