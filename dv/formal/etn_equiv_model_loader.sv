@@ -13,12 +13,15 @@ module etn_equiv_model_loader
     input logic rst_n,
 
     // register fields and commands
-    input logic [AXI_ADDR_W-1:0] model_base,
-    input logic [          31:0] model_len,
-    input logic [          31:0] model_line,
-    input logic [          31:0] model_stride,
-    input logic                  load_req,
-    input logic                  abort_req,
+    input logic [  AXI_ADDR_W-1:0] model_base,
+    input logic [            31:0] model_len,
+    input logic [            31:0] model_line,
+    input logic [            31:0] model_stride,
+    input logic                    load_req,
+    input logic                    abort_req,
+    input logic                    inject_arm,
+    input logic [  INJ_WORD_W-1:0] inject_word,
+    input logic [ENGINE_GROUP-1:0] inject_lanes,
 
     // read port
     input logic                  arready,
@@ -58,12 +61,18 @@ module etn_equiv_model_loader
   assign csr_original.model_stride  = model_stride;
   assign csr_original.load_req      = load_req;
   assign csr_original.abort_req     = abort_req;
+  assign csr_original.inject_arm    = inject_arm;
+  assign csr_original.inject_word   = inject_word;
+  assign csr_original.inject_lanes  = inject_lanes;
   assign csr_mutant.model_base      = model_base;
   assign csr_mutant.model_len       = model_len;
   assign csr_mutant.model_line      = model_line;
   assign csr_mutant.model_stride    = model_stride;
   assign csr_mutant.load_req        = load_req;
   assign csr_mutant.abort_req       = abort_req;
+  assign csr_mutant.inject_arm      = inject_arm;
+  assign csr_mutant.inject_word     = inject_word;
+  assign csr_mutant.inject_lanes    = inject_lanes;
 
   assign axi_original.arready       = arready;
   assign axi_original.arshown       = arshown;
@@ -164,7 +173,10 @@ module etn_equiv_model_loader
       (load_original.index == load_mutant.index) && (load_original.group == load_mutant.group) &&
       (load_original.row == load_mutant.row) && (load_original.data == load_mutant.data) &&
       (u_original.load_bank == u_mutant.load_bank) &&
-      (u_original.bank_valid == u_mutant.bank_valid);
+      (u_original.bank_valid == u_mutant.bank_valid) &&
+      (u_original.inject_armed == u_mutant.inject_armed) &&
+      (u_original.inject_left == u_mutant.inject_left) &&
+      (u_original.inject_lanes == u_mutant.inject_lanes);
 
   always_comb begin
     if (first) assume (same_state);
@@ -183,6 +195,7 @@ module etn_equiv_model_loader
     assert (csr_original.load_done == csr_mutant.load_done);
     assert (csr_original.load_err == csr_mutant.load_err);
     assert (csr_original.model_crc == csr_mutant.model_crc);
+    assert (csr_original.inject_take == csr_mutant.inject_take);
 
     // read port
     assert (axi_original.enabled == axi_mutant.enabled);

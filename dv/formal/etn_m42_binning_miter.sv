@@ -25,6 +25,8 @@ module etn_m42_binning_miter
     input logic [BANK_W-1:0] feat_bank,
     input logic              feat_model_bank,
     input logic              feat_lead,
+    input logic              feat_scrub,
+    input logic [STEP_W-1:0] feat_step,
 
     // row-write port, and a free target bank for the second copy
     input logic              load_we,
@@ -57,6 +59,8 @@ module etn_m42_binning_miter
   assign feat.bank           = feat_bank;
   assign feat.model_bank     = feat_model_bank;
   assign feat.lead           = feat_lead;
+  assign feat.scrub          = feat_scrub;
+  assign feat.step           = feat_step;
 
   assign load_first.we       = load_we;
   assign load_first.section  = img_section_e'(load_section);
@@ -112,6 +116,8 @@ module etn_m42_binning_miter
     assert (bin_first.tag == bin_second.tag);
     assert (bin_first.bank == bin_second.bank);
     assert (bin_first.model_bank == bin_second.model_bank);
+    assert (bin_first.scrub == bin_second.scrub);
+    assert (bin_first.step == bin_second.step);
     assert (load_first.cut_free == load_second.cut_free);
   end
 
@@ -126,6 +132,8 @@ module etn_m42_binning_miter
       (u_first.stage_beat == u_second.stage_beat) && (u_first.stage_tag == u_second.stage_tag) &&
       (u_first.stage_bank == u_second.stage_bank) &&
       (u_first.stage_model_bank == u_second.stage_model_bank) &&
+      (u_first.stage_scrub == u_second.stage_scrub) &&
+      (u_first.stage_step == u_second.stage_step) &&
       (u_first.cut_free_q == u_second.cut_free_q) &&
       (u_first.u_queue.write_ptr == u_second.u_queue.write_ptr) &&
       (u_first.u_queue.read_ptr == u_second.u_queue.read_ptr) &&

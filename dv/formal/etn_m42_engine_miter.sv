@@ -25,6 +25,8 @@ module etn_m42_engine_miter
     input logic [ DEPTH-1:0][        SLOT_W-1:0] level_slot,
     input logic [ DEPTH-1:0][FEATURES*BIN_W-1:0] level_bins,
     input logic [ DEPTH-1:0]                     level_model_bank,
+    input logic [ DEPTH-1:0]                     level_force,
+    input logic [ DEPTH-1:0]                     level_branch,
     input logic                                  leaf_valid,
     input logic [SLOT_W-1:0]                     leaf_slot,
     input logic [ TAG_W-1:0]                     leaf_tag,
@@ -44,6 +46,8 @@ module etn_m42_engine_miter
   logic              clk;
   logic [LEAF_W-1:0] leaf_first;
   logic [LEAF_W-1:0] leaf_second;
+  logic              fail_first;
+  logic              fail_second;
 
   etn_formal_clock u_clock (.clk(clk));
 
@@ -61,6 +65,8 @@ module etn_m42_engine_miter
   assign bank.level_slot       = level_slot;
   assign bank.level_bins       = level_bins;
   assign bank.level_model_bank = level_model_bank;
+  assign bank.level_force      = level_force;
+  assign bank.level_branch     = level_branch;
   assign bank.leaf_valid       = leaf_valid;
   assign bank.leaf_slot        = leaf_slot;
   assign bank.leaf_tag         = leaf_tag;
@@ -93,7 +99,8 @@ module etn_m42_engine_miter
       .clk (clk),
       .bank(bank.dst),
       .load(load_first.dst),
-      .leaf(leaf_first)
+      .leaf(leaf_first),
+      .fail(fail_first)
   );
 
   etn_engine #(
@@ -104,7 +111,8 @@ module etn_m42_engine_miter
       .clk (clk),
       .bank(bank.dst),
       .load(load_second.dst),
-      .leaf(leaf_second)
+      .leaf(leaf_second),
+      .fail(fail_second)
   );
 
   // first is a formal initial value and marks the first cycle of every trace
@@ -113,10 +121,11 @@ module etn_m42_engine_miter
   always_ff @(posedge clk) first <= 1'b0;
 
   // ---------------------------------------------------------------------------
-  // Equal output
+  // Equal outputs
   // ---------------------------------------------------------------------------
   always_comb begin
     assert (leaf_first == leaf_second);
+    assert (fail_first == fail_second);
   end
 
   // ---------------------------------------------------------------------------
@@ -142,10 +151,11 @@ module etn_m42_engine_miter
       end
     end
 
-    // the path register of the inner levels and the bank select of the
-    // levels with a RAM for each bank
+    // the path register of the inner levels, the bank select of the levels
+    // with a RAM for each bank and the parity failure of every level
     logic same_path;
     logic same_select;
+    logic same_fail;
 
     if (l > 0) begin : g_path
       assign same_path = (u_first.g_level[l].u_level.g_path.path_q
@@ -161,7 +171,10 @@ module etn_m42_engine_miter
           == u_second.g_level[l].u_level.g_banks.compare_bank);
     end
 
-    assign same_level[l] = same_path && same_select;
+    assign same_fail = (u_first.g_level[l].u_level.fail_out
+        == u_second.g_level[l].u_level.fail_out);
+
+    assign same_level[l] = same_path && same_select && same_fail;
   end
 
   for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_leaf_bank
@@ -169,7 +182,7 @@ module etn_m42_engine_miter
   end
 
   assign same_state = (same_level == '1) && (u_first.leaf_bank == u_second.leaf_bank) &&
-      (leaf_first == leaf_second);
+      (leaf_first == leaf_second) && (fail_first == fail_second);
 
   always_comb begin
     if (first) assume (same_state);

@@ -3,9 +3,9 @@
 // =============================================================================
 
 // Part (b) of the m42 proof for etn_event_in, the reader of commit_bank in its
-// activation bank. Two copies get the same stream, marker, register, playback
-// and bank ports, except that their commit_bank inputs are free and may
-// differ while commit is low. Every output and every register and clock gate
+// activation bank and scrub step counts. Two copies get the same stream,
+// marker, register, playback and bank ports, except that their commit_bank
+// inputs are free and may differ while commit is low. Every output and every register and clock gate
 // latch of the two copies is equal in every cycle, and the RAM pair keeps the
 // pin rules of the RAM lemma.
 `include "etn_m42_pair.svh"
@@ -31,6 +31,9 @@ module etn_m42_event_in_miter
     input logic [BX_W-1:0] orbit_len,
     input logic            abort_req,
     input logic            load_busy,
+    input logic            scrub_en,
+    input logic [BX_W-1:0] scrub_first,
+    input logic [BX_W-1:0] scrub_last,
 
     // playback
     input logic                          play_source,
@@ -73,10 +76,16 @@ module etn_m42_event_in_miter
   assign csr_first.orbit_len        = orbit_len;
   assign csr_first.abort_req        = abort_req;
   assign csr_first.load_busy        = load_busy;
+  assign csr_first.scrub_en         = scrub_en;
+  assign csr_first.scrub_first      = scrub_first;
+  assign csr_first.scrub_last       = scrub_last;
   assign csr_second.run             = run;
   assign csr_second.orbit_len       = orbit_len;
   assign csr_second.abort_req       = abort_req;
   assign csr_second.load_busy       = load_busy;
+  assign csr_second.scrub_en        = scrub_en;
+  assign csr_second.scrub_first     = scrub_first;
+  assign csr_second.scrub_last      = scrub_last;
 
   assign play_first.source          = play_source;
   assign play_first.line_ok         = play_line_ok;
@@ -166,6 +175,7 @@ module etn_m42_event_in_miter
     assert (csr_first.err_extra == csr_second.err_extra);
     assert (csr_first.err_stray == csr_second.err_stray);
     assert (csr_first.err_orbit == csr_second.err_orbit);
+    assert (csr_first.scrub_step == csr_second.scrub_step);
 
     // timebase
     assert (time_first.locked == time_second.locked);
@@ -186,6 +196,8 @@ module etn_m42_event_in_miter
     assert (feat_first.tag == feat_second.tag);
     assert (feat_first.bank == feat_second.bank);
     assert (feat_first.model_bank == feat_second.model_bank);
+    assert (feat_first.scrub == feat_second.scrub);
+    assert (feat_first.step == feat_second.step);
     assert (feat_first.lead == feat_second.lead);
     assert (meta_first.valid == meta_second.valid);
     assert (meta_first.tag == meta_second.tag);
@@ -226,9 +238,12 @@ module etn_m42_event_in_miter
       (u_first.swap_done_q == u_second.swap_done_q) &&
       (u_first.swap_err_q == u_second.swap_err_q) &&
       (u_first.swap_orbit_q == u_second.swap_orbit_q) && (u_first.due_q == u_second.due_q) &&
-      (u_first.former_age_q == u_second.former_age_q) &&
+      (u_first.read_age_q == u_second.read_age_q) &&
+      (u_first.alternate_q == u_second.alternate_q) && (u_first.step_q == u_second.step_q) &&
       (u_first.xing_model_bank_q == u_second.xing_model_bank_q) &&
-      (u_first.xing_model_valid_q == u_second.xing_model_valid_q);
+      (u_first.xing_model_valid_q == u_second.xing_model_valid_q) &&
+      (u_first.xing_scrub_q == u_second.xing_scrub_q) &&
+      (u_first.xing_step_q == u_second.xing_step_q);
 
   assign same_frame = (u_first.play_q == u_second.play_q) &&
       (u_first.frame_q == u_second.frame_q) && (u_first.taken_q == u_second.taken_q) &&

@@ -15,10 +15,10 @@ for engine in range(4):
 output("engine_e0_d5 engine prove bitwuzla")
 # RAM lemma for every RAM shape of those units
 for words, width in ((4, 16), (8, 16), (16, 16), (32, 16), (64, 16), (128, 16), (256, 16),
-                     (160, 16), (160, 13), (320, 16)):
+                     (160, 16), (160, 14), (320, 16)):
     output(f"ram_sp_w{words}_b{width} ram prove bitwuzla")
-for words, width in ((4, 128), (32, 139), (20, 13), (40, 13), (80, 13),
-                     (2, 18), (2, 20), (4, 36)):
+for words, width in ((4, 128), (32, 139), (20, 14), (40, 14), (80, 14),
+                     (2, 18), (2, 20), (4, 45)):
     output(f"ram_1r1w_w{words}_b{width} ram prove bitwuzla")
 # reachability
 for unit in ("loader", "binning", "reduce", "decision", "event_in"):
