@@ -8,7 +8,7 @@
 output("loader prove yices")
 output("crc prove pdr")
 # readers of the bank outputs against themselves (part b)
-for unit in ("binning", "reduce", "decision", "event_in"):
+for unit in ("binning", "reduce", "decision", "event_in", "regs"):
     output(f"{unit} prove bitwuzla")
 for engine in range(4):
     output(f"engine_e{engine}_d4 engine prove bitwuzla")
@@ -21,7 +21,7 @@ for words, width in ((4, 128), (32, 139), (20, 14), (40, 14), (80, 14),
                      (2, 18), (2, 20), (4, 45)):
     output(f"ram_1r1w_w{words}_b{width} ram prove bitwuzla")
 # reachability
-for unit in ("loader", "binning", "reduce", "decision", "event_in"):
+for unit in ("loader", "binning", "reduce", "decision", "event_in", "regs"):
     output(f"reach_{unit} reach")
 output("reach_engine_e0_d4 engine reach")
 --pycode-end--
@@ -77,6 +77,9 @@ elif kind == "decision":
     top("decision", ("ENGINES", "DEPTH", "CLASSES"), f"{pins} rtl/etn_decision.sv")
 elif kind == "event_in":
     top("event_in", ("FEATURES", "ENGINES", "DEPTH"), f"{pins} rtl/etn_event_in.sv")
+elif kind == "regs":
+    top("regs", ("FEATURES", "ENGINES", "DEPTH", "CLASSES"),
+        "rtl/etn_axil_sub.sv dv/formal/etn_ram_1r1w_words.sv rtl/etn_regs.sv")
 elif kind in ("sp", "1r1w"):
     top(f"ram_{kind}", ("WORDS", "WIDTH"), f"dv/formal/etn_m42_ram_{kind}.sv")
 --pycode-end--
