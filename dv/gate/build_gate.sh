@@ -60,7 +60,7 @@ verilator --cc --exe --build -j "${SIM_JOBS:-2}" \
   --x-initial unique --x-assign unique -O2 -Wno-fatal \
   -Wno-SPECIFYIGN -Wno-TIMESCALEMOD -Wno-PINCONNECTEMPTY -Wno-PINMISSING \
   --top-module etn_top \
-  -CFLAGS "$opt -std=c++17 -DETN_FEATURES=$features -DETN_ENGINES=$engines -DETN_DEPTH=$depth -DETN_CLASSES=$classes -I$root/include -I$root/dv/model -I$root/dv/tb" \
+  -CFLAGS "$opt -std=c++17 -DETN_NO_BACKDOOR -DETN_FEATURES=$features -DETN_ENGINES=$engines -DETN_DEPTH=$depth -DETN_CLASSES=$classes -I$root/include -I$root/dv/model -I$root/dv/tb" \
   -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$opt OPT_GLOBAL=$opt" \
   --Mdir "$out" -o etna_sim \
   -f "$out/sources.f" \

@@ -4,13 +4,16 @@
 // The node of engine e, level l, model bank b and row r is the word that the
 // image's node row r of level l holds for engine e (r = slot * 2^l + j). A
 // flip changes the stored word only, so a later load of the row rewrites it.
-// The build must contain dv/tb/etn_ram_backdoor.sv, as build_sim.sh does.
+// The build must contain dv/tb/etn_ram_backdoor.sv, as build_sim.sh does. A
+// netlist build has no RAM wrappers to bind it into and defines
+// ETN_NO_BACKDOOR, and there every node reads as missing.
 
 #pragma once
 
 #include <string>
 #include <utility>
 
+#ifndef ETN_NO_BACKDOOR
 #include "svdpi.h"
 
 extern "C" {
@@ -19,6 +22,7 @@ int etn_ram_width();
 int etn_ram_bit(int addr, int bit_index);
 int etn_ram_flip(int addr, int bit_index);
 }
+#endif
 
 namespace etn {
 
@@ -32,6 +36,10 @@ class NodeBackdoor {
   // built as Vetn_top(context, "etn_top")
   explicit NodeBackdoor(std::string top = "etn_top.etn_top") : top_(std::move(top)) {}
 
+#ifdef ETN_NO_BACKDOOR
+  int read(int, int, int, int) const { return -1; }
+  bool flip(int, int, int, int, int) const { return false; }
+#else
   // Stored 14-bit word, or -1 when the build has no such node
   int read(int engine, int level, int bank, int row) const {
     Place place = find(engine, level, bank, row);
@@ -90,6 +98,7 @@ class NodeBackdoor {
     if (!fits) place.scope = nullptr;
     return place;
   }
+#endif
 
   std::string top_;
 };
