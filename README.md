@@ -116,7 +116,7 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Latency of every word, every test | exactly 90 cycles | 90 to 90 cycles in all 178 runs | `make test SEED=11` |
+| Latency of every word, every test | exactly 90 cycles | 90 to 90 cycles in all 196 runs | `make test SEED=11` |
 | Events accepted | one every crossing | one word per crossing in every run, spy and playback runs included | `make test SEED=11` |
 | Full spy capture, responses at 400 ns | no truncated or skipped frame | none in 124 frames (15 rings of 8), 9.12 write beats per crossing, also with AWREADY waiting for WVALID or for WLAST and with WREADY waiting for the AW | `make test SEED=11` (spy_full_rate, spy_wfirst, spy_wlast, spy_afirst) |
 | Playback, contiguous lines at 400 ns | no lost crossing | 0 playmiss | `make test SEED=11` (play_contig) |
@@ -132,14 +132,20 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Load of the shadow bank at full trigger rate with a full-mode spy | no word wrong or masked, no crossing lost | none, load in 7,501 cycles against 3,571 with no crossing in flight (F64_E16_D6_C4) and in 635 cycles against 579 (F16_E4_D4_C1) | `make test SEED=11` (shadow_load, shadow_load_f16) |
 | LOAD one cycle after a swap, read latency 1 | no write into a bank a crossing in flight is tagged with | none (bound checker), wait of 41 cycles (F64_E16_D6_C4) and 37 cycles (F16_E4_D4_C1), first read in cycle s + 1 | `make test SEED=11` (load_after_swap, load_after_swap_f16) |
 | Refusals, cancellations and one-cycle meetings of the bank control | every one at its cycle | every case of the interface specification, sections 12.5 and 12.6, that can occur | `make test SEED=11` (refusals_f16, refusal_cycles_f16, meetings_f16, reset_boundary, reset_boundary_f16, first_load_f16, reload_run_clear_f16, shadow_slverr_f16, play_swap_f16) |
-| Random loads, aborts, swaps, RUN changes and resets at overlapping cycles | every word and every register outcome right, every kind of action in every run | 150 of 150 runs (50 seeds of bank_random at F64_E16_D6_C4, 974,522 words, and 50 seeds of bank_random and of bank_random_f16 at F16_E4_D4_C1, 946,683 words each), all 23 kinds of action in every run | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
+| Random loads, aborts, swaps, RUN changes and resets at overlapping cycles | every word and every register outcome right, every kind of action in every run | on the RTL of commit 4c17e29, before parity scrubbing: 150 of 150 runs (50 seeds of bank_random at F64_E16_D6_C4, 974,522 words, and 50 seeds of bank_random and of bank_random_f16 at F16_E4_D4_C1, 946,683 words each), all 23 kinds of action in every run | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
+| Parity failure of a flipped node word at every level, in several engines and slots of both banks | PERR in exactly the classes of the slot, only those trigger bits masked, every other class exact | every word right, each flip read by event crossings, and words with and without PERR in each round, at F64_E16_D6_C4, F16_E4_D4_C1, F32_E5_D5_C2 and F64_E16_D8_C4 (1,682, 1,383, 1,461 and 2,482 crossings) | `make test SEED=11` (parity_flip, parity_flip_f16, parity_flip_f32, parity_flip_d8) |
+| Scrubbing of node rows that no event reads | found within one pass of the bank | every flip found in the first pass at the four builds above and at F64_E4_D4_C4 (DEPTH 4), with its capture | `make test SEED=11` (parity_scrub, parity_scrub_f16, parity_scrub_f32, parity_scrub_d8, parity_scrub_f64_e4) |
+| Shadow bank, playback in the window, swaps in a pass, reset, injection, invalid banks and windows | every word and register read as the model gives | every case of the test plan, section 9.2, at F16_E4_D4_C1, and every meeting point of the interface specification, section 13.6, hit | `make test SEED=11` (parity_shadow_f16, parity_play_f16, parity_swap_pass_f16, parity_reset_f16, parity_inject_f16, parity_invalid_f16, parity_window_f16) |
+| PERR in runs without a flip or an injection | never | never, in every other run of the list | `make test SEED=11` |
+| Random flips, injections, scrub windows, loads, swaps and resets | every word and register outcome right, every kind of action in every run | 150 of 150 runs (50 seeds of parity_random at F64_E16_D6_C4, 1,102,023 words, and of parity_random and parity_random_f16 at F16_E4_D4_C1, 987,251 words each), every kind of action in every run, up to 53,666 crossings | `make sweep SEEDS=1-50 SWEEP_RUNS='^parity_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
+| Cells of parity per engine | about 120 | 88 more per engine in the whole build (1,803 for one engine), 129 more for the engine synthesized alone (1,691 to 1,820) | `make synth`, and the flow's synthesis of `ETN_UNIT=engine` |
 | Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,250 of 1,251 (99.9 %), branches 650 of 651 (99.8 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions, the missed line and arm the saturation of an error count at its commit; checkers apart 524 of 524 lines, 244 of 244 branches | `make coverage` |
 | Cover points of the test plan | every point hit | 68 of 68 hit | `make coverage` |
 | Formal proofs | every proof passes | 29 of 29 pass: 18 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 7 cover tasks, 994 s in the CI run below | `make formal` |
 | Planted faults | every row caught or proved equivalent | 49 rows (one retired): 44 caught, 3 proved equivalent (m01, m42, m46), 2 waived by argument (m10, m11) | `make mutants` |
 | CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 1,212 s wall (20.2 minutes), 8,140 CPU-s (136 CPU-minutes), with no layout running beside it | `bash .ci/run` |
-| Standard cells outside RAM macros, default build | at most 60,000 | 56,290, 303 RAM macros | `make synth` |
-| Worst setup slack at 400 MHz, slow corner | 0 ps or more | +501 ps before placement, no wire parasitics, 0 failing of 14,628 endpoints | `make synth` |
+| Standard cells outside RAM macros, default build | at most 60,000 | 58,954 with parity scrubbing (56,290 before it), 303 RAM macros | `make synth` |
+| Worst setup slack at 400 MHz, slow corner | 0 ps or more | +386 ps before placement, no wire parasitics, 0 failing of 15,170 endpoints | `make synth` |
 | Gate-level runs of F16_E4_D4_C1, synthesized netlist | every word right | 419 words of background, and 1,519 words across a model bank swap (90 of bank 0, 1,429 of bank 1), 0 failures | `make gate` |
 | Reset from X, F16_E4_D4_C1 netlist in Icarus | every control output known | 1,190 checks passed in 82 cycles | `make gate` |
 | Layout of the default build unit by unit | every unit routed, no DRC, no negative slack at WC and BC | on the RTL of commit b05c6b2, before the edge registers and the register-file moves: 12 of 12 units pass with two model banks, worst slack +36.9 ps setup and +15.1 ps hold, binning laid out as one lane. The whole binning unit does not pass: flat it needs more memory than the machine has, and with its lanes as hard blocks (the lane block passes) it stops in the hold repair after clock tree synthesis (Etna-BDT measured results, sections 3.3 and 3.4) | `make pnr`, `make pnr-binning_hier` |
@@ -155,7 +161,14 @@ gives an open item and its reason.
 |---|---|
 | The whole binning unit has no finished layout, so the feature pipeline and cut queue of `etn_binning` around its lanes are not laid out. | Flat, detailed routing needs more than the machine's 24 GB. With the lanes as hard blocks (`make pnr-binning_hier`) the lane block passes, but in two attempts the clock reached the lane blocks 600 to 860 ps after the clock pin, through the channels between them, and the hold repair of the features that pass from the input pins into the lanes stopped at about 3,600 buffers with up to -332 ps left (Etna-BDT measured results, section 3.4). |
 | The event input, the registers, score reduction, the decision and the latency sequencer have not been laid out since the edge registers and the register-file moves, and `make gate-units` has not been run on them. | Their layouts will be made with those of parity scrubbing, which changes most of the same units, so the layouts and unit gate-level runs of the README are those of the RTL of commit b05c6b2. |
-| Parity scrubbing will not fit the 60,000-cell limit at today's 56,290 cells. | One engine with the parity checks and forced branches, synthesized outside the product, grew by 251 cells, 4,016 for 16 engines, about twice the plan's share for the engines. The storage moves and the flow's pass-through setting took 3,564 cells out, short of the about 4,700 that parity is now expected to need (Etna-BDT measured results, section 1.1). |
+| No layout has been made of the units that parity scrubbing changed (the event input, binning, the bin banks, the engine, score reduction, the decision, the latency sequencer, the model loader and the registers), and `make gate-units` has not been run on them, so this version is not release 1.2. | The parity RTL was finished in this version. Layouts of four of these units were started on it and stopped in detailed routing, to leave the machine to the CI run. |
+| One engine with the parity checks, synthesized alone, grew by 129 cells against the plan's budget of about 120. | The check is an XOR tree with a one-bit registered result and the scrub control is shared, as planned. In the whole build (`make synth`) the engines grew by 88 cells each. |
+| The parity proof assumes even parity in every node row but the one it watches, and the scrub path proof checks one engine with no table writes, both at FEATURES 16 and DEPTH 4 and 5 only. | The proofs close by k-induction at that size. The drain rule that keeps writes away from a bank in use is proved by the bank proof. |
+| The bound checker of the fail bit takes the XOR of the design's own selected word, so it checks that a failure travels with its slot, not the XOR itself. | The top-level runs and the engine unit testbench check the values end to end. |
+| The active bank is flipped only before the lock or through PARITY_INJECT, never under traffic. | A flip is made only while no crossing of its bank is in flight, so that the cycle of the read does not decide the outcome, and the active bank always has crossings in flight. |
+| The saturation of ERR_PARITY at 65,535 is not reached in `make test`. | No run has that many failing crossings since its last clear. |
+| The two cover points of a LOAD meeting a scrub crossing of the shadow count a LOAD that then waits, not that the crossing took the shadow. | The cover module sees the bank control, not the crossing's bank. parity_shadow_f16 checks the outcome. |
+| The m01 proof takes about 2,600 s on a loaded machine, above the 1,800 s that `make formal` gives it when it is named there. | `make mutants` gives it 5,400 s, and it passes there. |
 | CI has not been run on 2 cores. | On 2 cores formal still runs four proofs at once beside test and mutants, and the longest spy-frame proofs (up to about 1,400 CPU-s together) may come near the per-proof, per-build and per-run limits of 2,700 s, which were set on 8 cores. |
 | The loader bound beside playback is checked loosely for loader reads that carry cut rows, and exactly for the reads after them. | The check counts a playback read only in cycles in which a loader read may go, and the specification does not give the phase of the lanes' cut reads, so the room of the cut queue is taken at its slowest. |
 | The branch of the TARGET cause of a swap cancelled at its boundary is excluded from coverage. | The cause cannot be reached through the registers (interface specification, section 12.4), and the bank proof rules it out. |
@@ -172,7 +185,7 @@ gives an open item and its reason.
 | ERR_PLAY and the PLAY_ERR bit of a read error are compared within a window (2 and 10 cycles), and LOAD_DONE and LOAD_ERR after each load and in abort_commit_f16, not in every IRQ_STATUS read. | The specification gives ERR_PLAY and PLAY_ERR no exact counting cycle. |
 | The eighteen test lines that run fixed event files and images were not swept over seeds. | There the seed moves only the lock phase, the AXI4-Lite timing and idle-lane noise. |
 | play_toggle cannot run at F16_E4_D4_C1. | It waits for 4 playback reads in flight, which needs the whole 32-line buffer at 8 lines a read. |
-| The random lines of the test list other than bank_random have not been swept over seeds on the RTL of this version. | Only bank_random was swept after the second model bank was added, so the others run at seed 11 and at the seeds pinned in the test list. |
+| The random lines of the test list other than parity_random have not been swept over seeds on the RTL of this version, and bank_random was swept on the RTL of commit 4c17e29, before parity scrubbing. | Only the parity random runs were swept on this RTL, so the others run at seed 11 and at the seeds pinned in the test list. |
 | The reset-from-X check of the unit netlists runs without delays. | No SDF is annotated in its Icarus runs. |
 | `etn_engine` and `etn_bin_lane` are not checked from X. | Neither has a control output. |
 | m10 and m11 are waived as equivalent by a written argument, which was read again against this loader. | The eqy run did not complete. |
