@@ -1140,9 +1140,10 @@ parity_invalid_f16     F16_E4_D4_C1    390       flips in both banks before any 
                                                  before the lock, the first load injected: no
                                                  failure counted before its commit; a shadow load
                                                  during which no crossing takes the shadow
-parity_window_f16      F16_E4_D4_C1    646       a window that wraps, EN and then the window
+parity_window_f16      F16_E4_D4_C1    726       a window that wraps, EN and then the window
                                                  written at every phase of a crossing whose next
-                                                 one changes by it, a swap at BX 0 inside a
+                                                 one changes by it, windows of one BX at BX 0
+                                                 and at BX 20, a swap at BX 0 inside a
                                                  wrapping window, a reset in a crossing of the
                                                  window with the scrub registers read in the first
                                                  cycle after it; every word's status against the

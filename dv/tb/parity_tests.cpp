@@ -1364,6 +1364,12 @@ void Bench::test_parity() {
       }
       run_for(kParityOrbit);
 
+      // windows of one BX, at BX 0 and inside the orbit
+      for (uint32_t bx : {0u, static_cast<uint32_t>(kParityOrbit / 2)}) {
+        scrub_now(ETN_SCRUB_EN | ETN_SCRUB_WINDOW(bx, bx));
+        run_for(kParityOrbit + 4);
+      }
+
       // swap at BX 0 inside the wrapping window
       load(b.partner_image_, kPartnerBase, "shadow model");
       scrub_now(ETN_SCRUB_EN | ETN_SCRUB_WINDOW(kParityOrbit - 3, 2));
