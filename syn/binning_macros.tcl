@@ -52,7 +52,9 @@ set queue_layout {
 # etn_binning places the eight blocks in the same two rows of four, with the
 # queue in the channel between the rows. Block origins sit on a 4.32 um grid,
 # a whole number of M4 and M5 tracks and of rows, so the block pins stay on
-# the tracks of etn_binning.
+# the tracks of etn_binning. Every lane pin is on the bottom edge of the
+# block, so the lower row is turned over (MX) and the pins of both rows face
+# the channel, where the clock tree can be buffered up to each clock pin.
 set block_grid    4.32
 set block_x0      6.0
 set block_pitch_x 96.0
@@ -93,6 +95,7 @@ foreach inst [$block getInsts] {
   }
   set name [$inst getName]
   set grid $pin_grid
+  set orient R0
 
   if {$design eq "etn_bin_lane"} {
     # The lane alone, as a hard block
@@ -115,6 +118,9 @@ foreach inst [$block getInsts] {
     set x [expr {$core_x + $block_x0 + ($lane % 4) * $block_pitch_x}]
     set y [expr {$core_y + $block_y0 + ($lane / 4) * $block_pitch_y}]
     set grid $block_grid
+    if {$lane < 4} {
+      set orient MX
+    }
   } elseif {[regexp $queue_name $name -> column]} {
     set key queue$column
     if {![dict exists $queue_layout $column]} {
@@ -151,7 +157,7 @@ foreach inst [$block getInsts] {
   set x [expr {round($x / $grid) * $grid}]
   set y [expr {round($y / $grid) * $grid}]
 
-  $inst setOrient R0
+  $inst setOrient $orient
   $inst setLocation [expr {round($x * $dbu)}] [expr {round($y * $dbu)}]
   $inst setPlacementStatus FIRM
 

@@ -146,6 +146,9 @@ export MACRO_PLACEMENT_TCL = $(ETN_ROOT)/syn/binning_macros.tcl
 export CORE_UTILIZATION   =
 export DIE_AREA           = 0 0 80 190
 export CORE_AREA          = 5 5 75 185
+# Every pin on the bottom edge, the clock pin at its middle, so that the pins
+# of both rows of lanes face the channel of etn_binning between the rows
+export IO_CONSTRAINTS     = $(ETN_ROOT)/syn/pins_lane_block.tcl
 endif
 
 ifeq ($(ETN_HIER)$(ETN_UNIT),1binning)
@@ -161,4 +164,6 @@ export PDN_TCL            = $(ETN_ROOT)/syn/pdn_binning_hier.tcl
 export CORE_UTILIZATION   =
 export DIE_AREA           = 0 0 390 456
 export CORE_AREA          = 5 5 385 451
+# The clock pin at the end of the channel that every lane clock pin faces
+export IO_CONSTRAINTS     = $(ETN_ROOT)/syn/pins_binning_hier.tcl
 endif
