@@ -164,6 +164,13 @@ export PDN_TCL            = $(ETN_ROOT)/syn/pdn_binning_hier.tcl
 export CORE_UTILIZATION   =
 export DIE_AREA           = 0 0 390 456
 export CORE_AREA          = 5 5 385 451
-# The clock pin at the end of the channel that every lane clock pin faces
+# The clock pin at the end of the channel that every lane clock pin faces,
+# and a buffered trunk from it along the channel to the lane clock pins,
+# routed on M6 and M7, because the tree builder drove four lanes 290 um apart
+# from one buffer. The tree builder balances the flops and queue RAMs below
+# clk_top only.
 export IO_CONSTRAINTS     = $(ETN_ROOT)/syn/pins_binning_hier.tcl
+export PRE_CTS_TCL        = $(ETN_ROOT)/syn/cts_binning_hier.tcl
+export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets -clk_nets clk_top
+export PRE_GLOBAL_ROUTE_TCL = $(ETN_ROOT)/syn/grt_binning_hier.tcl
 endif
