@@ -143,18 +143,20 @@ from a register, so that the playback layout of section 3 still holds.
 
 ``make pnr`` lays out the default build unit by unit at its shipped size with
 the OpenROAD flow. ``make pnr UNIT=name`` lays out one unit and
-``make -j N pnr`` runs N units side by side. The units are the event input,
-one binning lane (bin_lane), the bin banks, one tree engine (the 16 are
-identical), score reduction, decision, latency sequencer, model loader, spy,
-playback, AXI4 port, and the registers with the AXI4-Lite subordinate
-(regs). Binning is laid out as one of its eight identical lanes, so the
-feature pipeline and cut queue of ``etn_binning`` around the lanes are not
-laid out. ``etn_top`` holds no logic of its own, only the wiring between the
-units.
+``make -j N pnr`` runs N units side by side, each with the flow's own make
+run serially. The units are the event input, one binning lane (bin_lane),
+the bin banks, one tree engine (the 16 are identical), score reduction,
+decision, latency sequencer, model loader, spy, playback, AXI4 port, and the
+registers with the AXI4-Lite subordinate (regs). The whole binning unit is
+laid out by ``make pnr-binning_hier`` with its eight lanes as hard blocks
+(section 3.4). ``etn_top`` holds no logic of its own, only the wiring between
+the units.
 
 A unit's interface ports become flat ports in synthesis (``csr.run`` becomes
 ``csr_run``). Units with RAM macros get a fixed core (engine 220 um, event
-input 90 um, playback 110 um, lane 200 um, binning 277 by 383 um), the bin
+input 90 um, playback 110 um, lane 200 um, binning 277 by 383 um, and 70 um
+for score reduction, the decision and the latency sequencer, which hold three
+32x46 register files each), the bin
 banks a core sized by their 2,688 bin outputs, and the rest a core at 30 %
 utilization. The target passes a macro halo of 5 um to the flow, because
 with the 2 um halo of the config the power grid cannot reach the slivers of
@@ -169,18 +171,22 @@ maximum delay.
 3.2 Units
 ---------
 
-The layouts of this section were made by ``make pnr`` from the RTL of commit
-b05c6b2, with the config and SDC of that commit. Since then the event input
-(registered orbit marker), the registers (registered AXI4-Lite write and
-counters in register files), score reduction, the decision and the latency
-sequencer (storage in register files) have changed, as have their port
-budgets and the flow's buffering of pass-through wires, and these units have
-not been laid out again. The bin lane, bin banks, engine, model loader, spy,
-playback and AXI4 port have the same RTL as in their layouts. Up to 14 layouts, a seed sweep and test builds shared one 8-core
-machine of 24 GB, so layouts whose routing would not fit in memory were
-paused or stopped and then resumed from their global routing
-(``PNR_RESUME=1``). Detailed routing of the engine peaked at 12.1 GB, of the
-bin banks at 7.3 GB, and of every other unit at 4.5 GB or less.
+Every layout of this section is of the RTL of commit 4c17e29. The event
+input, the registers, score reduction, the decision and the latency
+sequencer were laid out by ``make pnr`` on that RTL with the config and SDC
+of release 1.1. The bin lane, bin banks, engine, model loader, spy, playback
+and AXI4 port were laid out at commit b05c6b2, whose RTL of these units is
+the same, and were not laid out again. Since that commit their SDC rows were
+only removed or eased (the loader's LOAD and ABORT inputs went from 1,700 ps
+of input delay to the default 1,250 ps), and the flow no longer buffers
+wires that only pass a net between module ports (``SYNTH_INSBUF``).
+
+The layouts shared one 8-core machine of 24 GB with other layouts and test
+builds, so the minutes below are longer than on an idle machine, and
+layouts whose routing would not fit in memory were paused or stopped and
+then resumed from their global routing (``PNR_RESUME=1``). Detailed routing
+of the engine peaked at 12.1 GB, of the bin banks at 7.3 GB, of the event
+input at 3.6 GB and of every other unit at 4.5 GB or less.
 
 The size of each layout is given in the following table. Core area is the
 cell area over the utilization that the flow reports. Minutes is the total of
@@ -190,18 +196,18 @@ is not counted.
 ================  =====  ======  ========  ============  =======  ========
 Unit              Cells  Macros  Core um2  Hold buffers  Minutes  make pnr
 ================  =====  ======  ========  ============  =======  ========
-etn_event_in      2,241       3     6,120            19       39  PASS
+etn_event_in      2,280       3     6,160             7       41  PASS
 etn_bin_lane        907       8    35,193            52       44  PASS
 etn_bin_bank      7,864       0    10,785             0       78  PASS
 etn_engine        5,638      13    44,104           238       80  PASS
-etn_score_reduce  2,587       0     1,166             0       70  PASS
-etn_decision      2,006       0       961             0       61  PASS
-etn_latency_seq     887       0       628             0       26  PASS
+etn_score_reduce  2,340       3     3,611             0       27  PASS
+etn_decision      1,755       3     3,481             0       25  PASS
+etn_latency_seq     486       3     3,710             2       16  PASS
 etn_model_loader  4,443       0     2,015            13       71  PASS
 etn_axi_port      1,630       0       564             0       25  PASS
 etn_spy           5,869       9     8,559           174       50  PASS
 etn_playback      3,010       4     9,950           140       50  PASS
-etn_regs          4,947       0     2,422             0       98  PASS
+etn_regs          4,204       2     2,419            18      114  PASS
 ================  =====  ======  ========  ============  =======  ========
 
 The timing of each layout is given in the following table. Slack is in ps
@@ -212,18 +218,18 @@ SDC's figure of 200 ps.
 ================  ========  =======  ========  =======  =============  =============  ====
 Unit              WC setup  WC hold  BC setup  BC hold  Insertion min  Insertion max  Skew
 ================  ========  =======  ========  =======  =============  =============  ====
-etn_event_in        +104.1    +58.2    +209.5    +15.6             96            255   159
+etn_event_in        +108.1    +65.2    +272.2    +13.9             88            232   145
 etn_bin_lane        +675.9    +61.0    +927.2    +25.6             97            230   133
 etn_bin_bank        +513.0    +93.9    +916.3    +44.7            125            272   147
 etn_engine          +305.4    +82.5    +690.5    +19.7            130            253   123
-etn_score_reduce    +192.2    +64.7    +665.1    +32.0             78            178   100
-etn_decision        +391.1    +85.4    +493.2    +43.4             95            216   121
-etn_latency_seq     +875.1    +59.1    +954.0    +32.5            102            228   126
+etn_score_reduce    +146.7    +64.2    +640.5    +30.7             61            129    68
+etn_decision        +587.8    +68.6    +853.4    +54.2            103            244   141
+etn_latency_seq     +848.9   +123.7    +931.0    +36.0             39             94    55
 etn_model_loader     +36.9    +45.3    +228.7    +19.7             86            219   134
 etn_axi_port         +49.2   +103.3    +172.3    +40.0             56            123    67
 etn_spy             +198.6   +101.4    +354.6    +20.0             80            175    95
 etn_playback         +52.5    +53.6    +130.7    +15.1            130            289   159
-etn_regs             +84.2    +76.8    +283.4    +37.4            110            269   160
+etn_regs            +330.3    +85.0    +375.1    +25.9            103            245   143
 ================  ========  =======  ========  =======  =============  =============  ====
 
 The engine's 13 RAMs are placed on the power strap slots by
@@ -234,8 +240,32 @@ and runs through the level-4 bin select and the compare to the address pin
 ``addr_in[0]`` of the bank-1 level-5 node RAM (fakeram_512x8), with +305.4 ps
 of slack.
 
-Earlier layouts of the same RTL of the decision, score reduction, latency
-sequencer, model loader and AXI4 port gave the same figures to within 1 ps.
+The three units with register files at 70 um had no room for their macros
+and halos in a core at 30 % utilization (MPL-0003, MPL-0065), which the
+first attempt of each stopped on. The tightest hold of these layouts is the
+event input's +13.9 ps at BC, from ``timebase_xseq[0]`` into the write
+address of its event buffer. The minimum insertion delay of the latency
+sequencer (39 ps) and of score reduction (61 ps) is further below the SDC's
+200 ps than the 110 ps that syn/constraint.sdc assumes for hold at the
+ports, and hold still passes in both with extracted parasitics.
+
+The counter register files of etn_regs are written and read every cycle
+(the write enable, write mask and one read enable are tied high). Their
+worst figures in the routed layout, from OpenSTA with extracted parasitics,
+are given in the following table in ps. The flat 50 ps hold time of the
+platform's register-file model sets the hold figures, so a real register
+file would move them.
+
+=================================  ========  =======  ========  =======
+Pins                               WC setup  WC hold  BC setup  BC hold
+=================================  ========  =======  ========  =======
+counter file write address         +2,209.6   +114.9  +2,340.5    +28.3
+counter file write data              +412.8   +169.7    +766.0    +51.7
+counter file read address          +2,223.5   +110.6  +2,342.9    +25.9
+read copy write data                 +402.7   +179.9    +755.5    +62.1
+read copy read address               +659.5   +248.4    +862.7    +82.0
+paths from the read copy's data      +339.3   +440.6    +796.7   +303.5
+=================================  ========  =======  ========  =======
 
 3.3 Binning
 -----------
@@ -355,12 +385,15 @@ target, and ``GATE_STAGE=synth`` takes the synthesized netlists instead. The
 runs have no SDF annotation.
 
 The results of ``make gate-units`` on the netlists of the layouts of
-section 3.2 are given in the following table.
+section 3.2 are given in the following table. The event input, the
+registers, score reduction, the decision and the latency sequencer were run
+on their layouts of this version, and the bin banks, model loader, spy,
+playback and AXI4 port on their layouts of commit b05c6b2.
 
 =====================================  ========================
 Figure                                 Value
 =====================================  ========================
-Units passing                          10
+Units passing                          10 of 10
 Cycles per unit                        108
 Units with no reset or control output  etn_bin_lane, etn_engine
 =====================================  ========================
