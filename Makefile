@@ -181,11 +181,9 @@ synth:
 # out one unit, and make -j N pnr runs N units side by side.
 .PHONY: pnr gate
 
-# Binning is laid out as one of its eight identical lanes. With its RAMs
-# placed by syn/binning_macros.tcl the whole unit gets a full power grid, but
-# its detailed routing needs more memory than the machine has, and laid out
-# over lane blocks (pnr-binning_hier below) it fails hold after the clock
-# tree, so it has not been finished.
+# Binning is laid out here as one of its eight identical lanes, and whole by
+# pnr-binning_hier below, with the lanes as hard blocks. Flat, its detailed
+# routing needs more memory than the machine has.
 PNR_UNITS   := event_in bin_lane bin_bank engine score_reduce decision latency_seq \
                model_loader spy playback axi_port regs
 PNR_OTHERS  := binning
