@@ -270,20 +270,20 @@ paths from the read copy's data      +339.3   +440.6    +796.7   +303.5
 3.3 Binning
 -----------
 
-The whole binning unit has no finished layout. It holds 68 macros: the 64
-cut RAMs of its eight lanes, of which the step-6 RAM of each lane is the
-166.6 um tall 2048x39 macro, and the four 32x46 register files of the cut
-queue. The 512x8 and 64x20 RAMs are narrower than the 5.4 um strap pitch, so
-a RAM placed freely by the macro placer can sit between two straps and get
-no supply (PDN-0233). syn/binning_macros.tcl therefore places every RAM on a
-strap slot, with its origin on the pin track grid. Each lane is a column of
-its step 0 to 5 RAMs with the step-6 RAM beside it, four lanes make a row,
-and the cut queue sits between the two rows, on a 277 by 383 um die.
+The binning unit holds 68 macros: the 64 cut RAMs of its eight lanes, of
+which the step-6 RAM of each lane is the 166.6 um tall 2048x39 macro, and the
+four 32x46 register files of the cut queue. The 512x8 and 64x20 RAMs are
+narrower than the 5.4 um strap pitch, so a RAM placed freely by the macro
+placer can sit between two straps and get no supply (PDN-0233).
+syn/binning_macros.tcl therefore places every RAM on a strap slot, with its
+origin on the pin track grid.
 
-``make pnr UNIT=binning`` was run through the power grid step only. Every
-macro is on a strap slot with its origin on the track grid, inside the core,
-with no overlap, and joined to VDD and VSS, and the PDN step gave no warning.
-Placement and routing of that floorplan have not been run.
+Flat, on a 277 by 383 um die, ``make pnr UNIT=binning`` was run through the
+power grid step only. Every macro is on a strap slot, inside the core, with
+no overlap, and joined to VDD and VSS. Placement and routing of the flat
+floorplan have not been run, because its detailed routing needs more memory
+than the machine has, and the whole unit is laid out with its lanes as hard
+blocks (section 3.4).
 
 3.4 Binning with its lanes as hard blocks
 -----------------------------------------
@@ -291,50 +291,56 @@ Placement and routing of that floorplan have not been run.
 ``make pnr-binning_hier`` lays out the lane once as a block of 80 by 190 um
 with its power grid and wiring on M5 and below (syn/pdn_lane_block.tcl),
 writes its abstract views (LEF, and Liberty at WC and BC), and then lays out
-``etn_binning`` with eight instances of that block. syn/canonicalize.tcl
-turns the lanes into one black box in the synthesis of ``etn_binning``, and
-syn/binning_macros.tcl places the RAMs of the lane and, in ``etn_binning``,
-the lane blocks in two rows of four with the cut queue RAMs in the channel
-between them, on a 390 by 456 um die (syn/pdn_binning_hier.tcl joins the
-M6 straps to the blocks' M5 grid). It was run on the RTL of commit b05c6b2.
+``etn_binning`` with eight instances of that block on a 390 by 456 um die.
+syn/canonicalize.tcl turns the lanes into one black box in the synthesis of
+``etn_binning``. Every lane pin is on the bottom edge of the block, with the
+clock pin at its middle (syn/pins_lane_block.tcl). syn/binning_macros.tcl
+places the blocks in two rows of four and turns the lower row over, so that
+the pins of both rows face the channel between them, where the cut queue
+RAMs sit. The clock pin of ``etn_binning`` is at the left end of that channel
+(syn/pins_binning_hier.tcl).
 
-The lane block passes. Its figures are given in the following table.
+The lanes are clocked from a trunk that syn/cts_binning_hier.tcl builds
+before clock tree synthesis, with one buffer about every 100 um along the
+channel and one buffer beside each lane clock pin. Its nets are routed on M6
+and M7 (syn/grt_binning_hier.tcl) and are estimated as M6 wire. The tree
+builder balances only the flops and queue RAMs of ``etn_binning``. Left to
+itself it drove four lanes, 290 um apart, from one buffer, and the lane pins
+saw the clock about 420 ps after the clock pin. The two earlier attempts,
+with the flow's own tree and with the lane insertion delay ignored, stopped
+in the hold repair after clock tree synthesis with 3,637 and 3,641 hold
+buffers and -285.3 and -331.7 ps of hold left.
 
-===========================  ==========
-Figure                       Lane block
-===========================  ==========
-Standard cells                      880
-RAM macros                            8
-Design area, utilization     4,868 um2, 39 %
-Router DRC violations                 0
-WC setup, hold (ps)          +703.6, +65.6
-BC setup, hold (ps)          +916.1, +20.4
-Hold buffers                         42
-Clock insertion, skew (ps)   83 to 215, 132
-===========================  ==========
+The figures of both layouts are given in the following table. They were
+measured on the RTL of commit 4c17e29.
 
-``etn_binning`` over the lane blocks does not pass. It synthesizes to 312
-standard cells around the eight blocks and four RAMs, and its floorplan,
-power grid and placement complete with every block and RAM on the grid. Both
-attempts stopped in the hold repair after clock tree synthesis, as given in
-the following table. The lane clock pins are reached through the channels
-only, because no buffer can be placed over a block, and with estimated wire
-parasitics the tree reaches them 600 to 860 ps after the clock pin at WC.
-The features pass from the input pins straight into the lanes, so their hold
-requirement at the lane (183 ps at WC after the lane's clock pin) could not
-be met against the SDC's 200 ps source latency of the launching logic.
+===========================  ===============  ===================
+Figure                       Lane block       etn_binning
+===========================  ===============  ===================
+Standard cells                           880                1,368
+Macros                                     8  8 lane blocks, 4 RAMs
+Design area, utilization     4,870 um2, 39 %  122,648 um2, 72 %
+Router DRC violations                      0                    0
+WC setup, hold (ps)          +710.5, +71.7    +321.6, +5.7
+BC setup, hold (ps)          +921.8, +32.3    +532.1, +11.8
+Hold buffers                              27                  159
+Clock insertion, skew (ps)   80 to 206, 125   108 to 209, 101
+Flow minutes, peak memory    28.6, 3.4 GB     47.4, 6.5 GB
+===========================  ===============  ===================
 
-=======  ============================================  ================================
-Attempt  Clock tree                                    Result at the hold repair (WC)
-=======  ============================================  ================================
-1        flow default, lane insertion delay balanced   3,637 hold buffers, worst hold
-                                                       -285.3 ps, flow stopped (RSZ-0060)
-2        lane insertion delay ignored, clock pin at    3,641 hold buffers, worst hold
-         the channel between the rows                  -331.7 ps, worst setup -191.4 ps,
-                                                       flow stopped (RSZ-0060)
-=======  ============================================  ================================
+With extracted parasitics the lane clock pins see the clock 95 to 240 ps
+after the clock pin at WC and 51 to 135 ps at BC, the far lanes latest, and
+the lane's own tree adds 117 to 206 ps at WC behind the pin, figures taken
+on the first layout below.
 
-The settings of attempt 1 are those of syn/config.mk.
+A first layout with the same settings, whose eight lane pin buffers had the
+names of the nets they drive, passed with the same hold buffers and wire
+length and +7.7 ps of WC hold. Icarus rejects a netlist with such names, so
+the buffers were renamed and the layout of the table was made again. Its
+routed netlist, joined with that of the lane block, leaves reset with every
+control output known (``dv/gate/run_gate_units.py --netlist``, 200 checks in
+108 cycles), and ``bin_wr_values`` holds X after reset, which the check
+allows for data.
 
 4. Gate-level runs
 ==================

@@ -44,7 +44,7 @@ and the [Etna-BDT measured results](doc/results.rst) are beside it in doc/.
 | `make sweep` | random top-level runs over many seeds at their own build and at F16_E4_D4_C1 |
 | `make synth` | OpenROAD flow synthesis of the default build on ASAP7, cells per unit and setup timing |
 | `make pnr` | OpenROAD flow layout of the default build unit by unit (`UNIT=name` for one), routing, DRC and timing at both corners |
-| `make pnr-binning_hier` | layout of `etn_binning` over eight instances of the lane laid out as a block (does not pass, see Known issues) |
+| `make pnr-binning_hier` | layout of the whole `etn_binning` over eight instances of the lane laid out as a block |
 | `make gate` | the synthesized netlist of F16_E4_D4_C1 in one top-level run, and from X through reset in Icarus |
 | `make gate-units` | the routed netlist of every unit laid out by `make pnr`, from X through reset in Icarus |
 
@@ -130,19 +130,17 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | +501 ps before placement, no wire parasitics, 0 failing of 14,628 endpoints | `make synth` |
 | Gate-level runs of F16_E4_D4_C1, synthesized netlist | every word right | 419 words of background, and 1,519 words across a model bank swap (90 of bank 0, 1,429 of bank 1), 0 failures | `make gate` |
 | Reset from X, F16_E4_D4_C1 netlist in Icarus | every control output known | 1,190 checks passed in 82 cycles | `make gate` |
-| Layout of the default build unit by unit | every unit routed, no DRC, no negative slack at WC and BC | on the RTL of commit b05c6b2, before the edge registers and the register-file moves: 12 of 12 units pass with two model banks, worst slack +36.9 ps setup and +15.1 ps hold, binning laid out as one lane. The whole binning unit does not pass: flat it needs more memory than the machine has, and with its lanes as hard blocks (the lane block passes) it stops in the hold repair after clock tree synthesis (Etna-BDT measured results, sections 3.3 and 3.4) | `make pnr`, `make pnr-binning_hier` |
-| Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | on the layouts of the RTL of commit b05c6b2: 10 units pass in 108 cycles each on the netlists of the layouts with two model banks, the binning lane and the engine have no reset or control output | `make gate-units` |
+| Layout of the default build unit by unit, and of the whole binning unit | every unit routed, no DRC, no negative slack at WC and BC | on the RTL of commit 4c17e29: 12 of 12 units pass, worst slack +36.9 ps setup and +13.9 ps hold, the event input, registers, score reduction, decision and latency sequencer laid out on that RTL and the other seven on the same RTL of commit b05c6b2 (Etna-BDT measured results, section 3.2). The whole binning unit passes over its eight lane blocks, WC setup +321.6 ps and hold +5.7 ps, BC setup +532.1 ps and hold +11.8 ps, 0 DRC (section 3.4) | `make pnr`, `make pnr-binning_hier` |
+| Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | 10 of 10 units pass in 108 cycles each, five on their layouts of the RTL of commit 4c17e29 and five on those of commit b05c6b2, and the whole binning unit over its lane blocks (200 checks); the binning lane and the engine have no reset or control output | `make gate-units`, `dv/gate/run_gate_units.py --netlist` for binning |
 
 ## Known issues
 
-No version of the block has been named a release. Release 1.1 needs a
-passing layout of the whole binning unit, the first item below. Each row
-gives an open item and its reason.
+This version is release 1.1: the RTL of commit 4c17e29, with every unit
+and the whole binning unit laid out at the shipped size (Etna-BDT measured
+results, section 3). Each row below gives an open item and its reason.
 
 | Open item | Reason |
 |---|---|
-| The whole binning unit has no finished layout, so the feature pipeline and cut queue of `etn_binning` around its lanes are not laid out. | Flat, detailed routing needs more than the machine's 24 GB. With the lanes as hard blocks (`make pnr-binning_hier`) the lane block passes, but in two attempts the clock reached the lane blocks 600 to 860 ps after the clock pin, through the channels between them, and the hold repair of the features that pass from the input pins into the lanes stopped at about 3,600 buffers with up to -332 ps left (Etna-BDT measured results, section 3.4). |
-| The event input, the registers, score reduction, the decision and the latency sequencer have not been laid out since the edge registers and the register-file moves, and `make gate-units` has not been run on them. | Their layouts will be made with those of parity scrubbing, which changes most of the same units, so the layouts and unit gate-level runs of the README are those of the RTL of commit b05c6b2. |
 | Parity scrubbing will not fit the 60,000-cell limit at today's 56,290 cells. | One engine with the parity checks and forced branches, synthesized outside the product, grew by 251 cells, 4,016 for 16 engines, about twice the plan's share for the engines. The storage moves and the flow's pass-through setting took 3,564 cells out, short of the about 4,700 that parity is now expected to need (Etna-BDT measured results, section 1.1). |
 | CI has not been run on 2 cores. | On 2 cores formal still runs four proofs at once beside test and mutants, and the longest spy-frame proofs (up to about 1,400 CPU-s together) may come near the per-proof, per-build and per-run limits of 2,700 s, which were set on 8 cores. |
 | The loader bound beside playback is checked loosely for loader reads that carry cut rows, and exactly for the reads after them. | The check counts a playback read only in cycles in which a loader read may go, and the specification does not give the phase of the lanes' cut reads, so the room of the cut queue is taken at its slowest. |
