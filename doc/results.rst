@@ -179,7 +179,9 @@ maximum delay.
 3.2 Units
 ---------
 
-Every layout of this section is of the RTL of commit 4c17e29. The event
+Every layout of this section is of the RTL of commit 4c17e29, release 1.1,
+before parity scrubbing. Of the units that parity scrubbing changed, none
+has been laid out on the RTL of this version. The event
 input, the registers, score reduction, the decision and the latency
 sequencer were laid out by ``make pnr`` on that RTL with the config and SDC
 of release 1.1. The bin lane, bin banks, engine, model loader, spy, playback
