@@ -460,7 +460,29 @@ bank_random_f16   F16_E4_D4_C1     1 to 50        946,683  50 of 50      crossin
 ================  ===============  =======  =============  ============  ==================
 
 Each run lasts 20,000 crossings and goes on to at most 60,000 until every
-kind has occurred.
+kind has occurred. That sweep was run on the RTL of commit 4c17e29, before
+parity scrubbing.
+
+The random parity run flips node words of the shadow, loads with and without
+PARITY_INJECT, and changes scrub windows, swaps, clears, RUN and resets at
+random times, and fails unless each kind of action, event failures, scrub
+failures and a pass occurred. Its sweep on the RTL of this version was run
+by ``make sweep SEEDS=1-50 SWEEP_RUNS='^parity_random(_f16)?$'
+SWEEP_BUILDS='own F16_E4_D4_C1'`` and is given in the following table. Each
+run lasts 20,000 crossings and goes on to at most 60,000 until every kind of
+action has occurred.
+
+=================  ===============  =======  =============  ============  ============
+Line               Build            Seeds    Words checked  Runs passing  Crossings
+=================  ===============  =======  =============  ============  ============
+parity_random      F64_E16_D6_C4    1 to 50      1,102,023  50 of 50      53,666
+parity_random      F16_E4_D4_C1     1 to 50        987,251  50 of 50      22,358
+parity_random_f16  F16_E4_D4_C1     1 to 50        987,251  50 of 50      22,358
+=================  ===============  =======  =============  ============  ============
+
+A first sweep, with runs of exactly 20,000 crossings, failed 11 of 150 runs
+(10 at F64_E16_D6_C4) because no reset had occurred, since a load takes about
+a thousand crossings there. Every word of those runs was right.
 
 The other random lines of the test list have not been swept on the RTL of
 this version, and run at seed 11 in ``make test``. Seeds that failed in

@@ -139,10 +139,10 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | PERR in runs without a flip or an injection | never | never, in every other run of the list | `make test SEED=11` |
 | Random flips, injections, scrub windows, loads, swaps and resets | every word and register outcome right, every kind of action in every run | 150 of 150 runs (50 seeds of parity_random at F64_E16_D6_C4, 1,102,023 words, and of parity_random and parity_random_f16 at F16_E4_D4_C1, 987,251 words each), every kind of action in every run, up to 53,666 crossings | `make sweep SEEDS=1-50 SWEEP_RUNS='^parity_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
 | Cells of parity per engine | about 120 | 88 more per engine in the whole build (1,803 for one engine), 129 more for the engine synthesized alone (1,691 to 1,820) | `make synth`, and the flow's synthesis of `ETN_UNIT=engine` |
-| Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,250 of 1,251 (99.9 %), branches 650 of 651 (99.8 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions, the missed line and arm the saturation of an error count at its commit; checkers apart 524 of 524 lines, 244 of 244 branches | `make coverage` |
-| Cover points of the test plan | every point hit | 68 of 68 hit | `make coverage` |
-| Formal proofs | every proof passes | 29 of 29 pass: 18 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 7 cover tasks, 994 s in the CI run below | `make formal` |
-| Planted faults | every row caught or proved equivalent | 49 rows (one retired): 44 caught, 3 proved equivalent (m01, m42, m46), 2 waived by argument (m10, m11) | `make mutants` |
+| Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,362 of 1,363 (99.9 %), branches 709 of 711 (99.7 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; missed are the line and arm of the saturation of an error count at its commit, and one arm of the constant function err_offset of etn_regs, which Verilator instruments but folds into its constant calls; checkers apart 650 of 650 lines, 296 of 297 branches | `make coverage` |
+| Cover points of the test plan | every point hit | 83 of 83 hit, the 15 of parity scrubbing among them | `make coverage` |
+| Formal proofs | every proof passes | 34 of 34 pass: 22 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 8 cover tasks, 1,720 s in the CI run below | `make formal` |
+| Planted faults | every row caught or proved equivalent | 56 rows (two retired): 51 caught, 3 proved equivalent (m01, m42, m46), 2 waived by argument (m10, m11); m62 of the parity draw survived its first run and is caught since the window run has windows of one BX | `make mutants` |
 | CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 1,212 s wall (20.2 minutes), 8,140 CPU-s (136 CPU-minutes), with no layout running beside it | `bash .ci/run` |
 | Standard cells outside RAM macros, default build | at most 60,000 | 58,954 with parity scrubbing (56,290 before it), 303 RAM macros | `make synth` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | +386 ps before placement, no wire parasitics, 0 failing of 15,170 endpoints | `make synth` |
