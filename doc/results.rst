@@ -468,7 +468,8 @@ PARITY_INJECT, and changes scrub windows, swaps, clears, RUN and resets at
 random times, and fails unless each kind of action, event failures, scrub
 failures and a pass occurred. Its sweep on the RTL of this version was run
 by ``make sweep SEEDS=1-50 SWEEP_RUNS='^parity_random(_f16)?$'
-SWEEP_BUILDS='own F16_E4_D4_C1'`` and is given in the following table. Each
+SWEEP_BUILDS='own F16_E4_D4_C1'`` and is given in the following table, with
+the crossings of the longest run of each line. Each
 run lasts 20,000 crossings and goes on to at most 60,000 until every kind of
 action has occurred.
 
