@@ -422,14 +422,14 @@ Units with no reset or control output  etn_bin_lane, etn_engine
 
 ``make test SEED=11`` compares the reads of the error counters, INPUT_ERR,
 ORBIT_ERR and IRQ_STATUS with the reference model at their counting cycle.
-The reads compared in its 178 runs, summed from the runs' own counts, are
+The reads compared in its 196 runs, summed from the runs' own counts, are
 given in the following table.
 
 ===================  ======
 Reads compared        Count
 ===================  ======
-error counter reads  12,458
-IRQ_STATUS reads     21,623
+error counter reads  14,655
+IRQ_STATUS reads     21,921
 ===================  ======
 
 ERR_PLAY and the PLAY_ERR bit of a read error are compared within a window

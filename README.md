@@ -126,7 +126,7 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Loader reads outstanding beside playback | at most 2 | at most 2 in every playback run | `make test SEED=11` |
 | Playback with a full-mode spy and a second load, backpressure on every channel | every word right, no lost crossing | 20,096 words, 0 playmiss, load in 24,727 cycles | `make test SEED=11` (all_at_once) |
 | Score error against onnxruntime | at most 80 LSB per class | 10.1 LSB worst class, 1.2 to 1.6 LSB mean | `make test SEED=11` (ort_check on 20,000 crossings) |
-| Error counters and INPUT_ERR and ORBIT_ERR at their counting cycle | every read exact | 12,458 counter reads and 21,623 IRQ_STATUS reads compared exactly in the 178 runs | `make test SEED=11` |
+| Error counters and INPUT_ERR and ORBIT_ERR at their counting cycle | every read exact | 14,655 counter reads, ERR_PARITY among them, and 21,921 IRQ_STATUS reads compared exactly in the 196 runs | `make test SEED=11` |
 | Decision agreement | at least 99.5 % | 100 %, no disagreement | `make test SEED=11` |
 | Swap between two models that disagree, crossings in flight in every stage | every word scored by the model of its own bank, the first crossing of the new orbit on the new bank | every word right at F64_E16_D6_C4, F16_E4_D4_C1, F32_E5_D5_C2 and F64_E16_D8_C4, and with every crossing valid, at each of the 14 or 15 crossings around the boundary a word that the other bank would score differently in each of 6 swaps | `make test SEED=11` (swap, swap_f16, swap_f32, swap_d8, swap_stages, swap_stages_f16, swap_stages_f32, swap_stages_d8) |
 | Load of the shadow bank at full trigger rate with a full-mode spy | no word wrong or masked, no crossing lost | none, load in 7,501 cycles against 3,571 with no crossing in flight (F64_E16_D6_C4) and in 635 cycles against 579 (F16_E4_D4_C1) | `make test SEED=11` (shadow_load, shadow_load_f16) |
@@ -141,7 +141,7 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Cells of parity per engine | about 120 | 88 more per engine in the whole build (1,803 for one engine), 129 more for the engine synthesized alone (1,691 to 1,820) | `make synth`, and the flow's synthesis of `ETN_UNIT=engine` |
 | Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,362 of 1,363 (99.9 %), branches 709 of 711 (99.7 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; missed are the line and arm of the saturation of an error count at its commit, and one arm of the constant function err_offset of etn_regs, which Verilator instruments but folds into its constant calls; checkers apart 650 of 650 lines, 296 of 297 branches | `make coverage` |
 | Cover points of the test plan | every point hit | 83 of 83 hit, the 15 of parity scrubbing among them | `make coverage` |
-| Formal proofs | every proof passes | 34 of 34 pass: 22 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 8 cover tasks, 1,720 s in the CI run below | `make formal` |
+| Formal proofs | every proof passes | 34 of 34 pass: 22 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 8 cover tasks, 1,344 s in the CI run below | `make formal` |
 | Planted faults | every row caught or proved equivalent | 56 rows (two retired): 51 caught, 3 proved equivalent (m01, m42, m46), 2 waived by argument (m10, m11); m62 of the parity draw survived its first run and is caught since the window run has windows of one BX | `make mutants` |
 | CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 1,212 s wall (20.2 minutes), 8,140 CPU-s (136 CPU-minutes), with no layout running beside it | `bash .ci/run` |
 | Standard cells outside RAM macros, default build | at most 60,000 | 58,954 with parity scrubbing (56,290 before it), 303 RAM macros | `make synth` |
