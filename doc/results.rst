@@ -495,21 +495,22 @@ earlier sweeps are pinned as lines of their own in the test list and run in
 
 ``bash .ci/run`` was run on a clean clone with an empty HOME on 8 cores. Its
 targets ran side by side (coverage after test) and took the wall and CPU
-times given in the following table. No layout ran beside it.
+times given in the following table. The last minutes of the binning layout
+ran beside it.
 
-============================  ======  =====
+============================  ======  ======
 Target                        Wall s  CPU s
-============================  ======  =====
-lint                             278    117
-elab                              48     19
-test                             981  2,599
-coverage                           3      3
-formal                           994  2,184
-mutants                        1,194  3,201
-whole run, installs included   1,212  8,140
-============================  ======  =====
+============================  ======  ======
+lint                             348     156
+elab                              73      30
+test                           1,389   3,248
+coverage                           5       5
+formal                         1,346   2,666
+mutants                        1,735   5,193
+whole run, installs included   1,769  11,331
+============================  ======  ======
 
 Test runs the list once on coverage builds, and coverage reads those counts.
 Every planted fault runs against a unit testbench or a run at F16_E4_D4_C1 or
 F32_E5_D5_C2 with its compiles cached, and the default build is compiled
-once.
+once. The equivalence proof of m01 (1,734 s) sets the wall time of mutants.

@@ -143,7 +143,7 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Cover points of the test plan | every point hit | 83 of 83 hit, the 15 of parity scrubbing among them | `make coverage` |
 | Formal proofs | every proof passes | 34 of 34 pass: 22 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 8 cover tasks, 1,344 s in the CI run below | `make formal` |
 | Planted faults | every row caught or proved equivalent | 56 rows (two retired): 51 caught, 3 proved equivalent (m01, m42, m46), 2 waived by argument (m10, m11); m62 of the parity draw survived its first run and is caught since the window run has windows of one BX | `make mutants` |
-| CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 1,212 s wall (20.2 minutes), 8,140 CPU-s (136 CPU-minutes), with no layout running beside it | `bash .ci/run` |
+| CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 1,769 s wall (29.5 minutes), 11,331 CPU-s (189 CPU-minutes), with the last minutes of one layout running beside it | `bash .ci/run` |
 | Standard cells outside RAM macros, default build | at most 60,000 | 58,954 with parity scrubbing (56,290 before it), 303 RAM macros | `make synth` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | +386 ps before placement, no wire parasitics, 0 failing of 15,170 endpoints | `make synth` |
 | Gate-level runs of F16_E4_D4_C1, synthesized netlist | every word right | 419 words of background, and 1,519 words across a model bank swap (90 of bank 0, 1,429 of bank 1), 0 failures | `make gate` |
@@ -169,7 +169,7 @@ again, the first item below. Each row gives an open item and its reason.
 | The saturation of ERR_PARITY at 65,535 is not reached in `make test`. | No run has that many failing crossings since its last clear. |
 | The two cover points of a LOAD meeting a scrub crossing of the shadow count a LOAD that then waits, not that the crossing took the shadow. | The cover module sees the bank control, not the crossing's bank. parity_shadow_f16 checks the outcome. |
 | The m01 proof takes about 2,600 s on a loaded machine, above the 1,800 s that `make formal` gives it when it is named there. | `make mutants` gives it 5,400 s, and it passes there. |
-| CI has not been run on 2 cores. | On 2 cores formal still runs four proofs at once beside test and mutants, and the longest spy-frame proofs (up to about 1,400 CPU-s together) may come near the per-proof, per-build and per-run limits of 2,700 s, which were set on 8 cores. |
+| CI has not been run on 2 cores, and at 189 CPU-minutes it needs at least 95 minutes there, against the limit of 120. | On 2 cores formal still runs four proofs at once beside test and mutants. The m01 proof alone takes about 29 minutes of one core, and the longest spy-frame proofs (up to about 1,400 CPU-s together) may come near the per-proof, per-build and per-run limits of 2,700 s, which were set on 8 cores. |
 | The loader bound beside playback is checked loosely for loader reads that carry cut rows, and exactly for the reads after them. | The check counts a playback read only in cycles in which a loader read may go, and the specification does not give the phase of the lanes' cut reads, so the room of the cut queue is taken at its slowest. |
 | The branch of the TARGET cause of a swap cancelled at its boundary is excluded from coverage. | The cause cannot be reached through the registers (interface specification, section 12.4), and the bank proof rules it out. |
 | The saturation of an error count where the register file commits it (one line and one branch arm of etn_regs) is not reached in `make test`. | No run drives one kind of error past 65,535 since its last clear. |
