@@ -217,10 +217,11 @@ scrub    6     scrub crossing, word only (section 13.3)          none
 ======== ===== ================================================= ============
 
 Every crossing whose status is not valid is evaluated as the known invalid
-event, with all features zero, and its word carries the status. Each status
-other than valid and playmiss, each extra event and each stray beat raises the
-INPUT_ERR interrupt. A SOF beat that also has tlast is a one-beat event and closes as
-short.
+event, with all features zero, and its word carries the status. Each event
+status short, long, late and missing, each extra event and each stray beat
+raises the INPUT_ERR interrupt. A scrub crossing raises it by the status of
+its event, not by the SCRUB status of its word (section 13.3). A SOF beat
+that also has tlast is a one-beat event and closes as short.
 
 4.2 Event path
 --------------
@@ -382,7 +383,9 @@ Bits     Field       Value
 
 Word 1 holds base score B[c] in bits 18c+17 to 18c. Word 2 holds threshold
 T[c] in bits 18c+17 to 18c and the class of slot s in bits 72+2s+1 to 72+2s.
-Fields of classes at or above CLASSES are zero. All other bits are zero.
+The base score and threshold fields of classes at or above CLASSES are zero.
+A slot may be given a class at or above CLASSES, and its sum then reaches no
+reported score (section 5.3). All other bits are zero.
 
 Cut rows come in step order k = 0 to 6. Step k has BEATS x 2^k rows, and row
 r = b x 2^k + p holds, for lane i in bits 16i+15 to 16i, the cut that step k of
@@ -1045,7 +1048,9 @@ set while the bank holds a committed model. After reset bank 0 is active and
 neither bank is valid.
 
 In its cycle 0 every crossing takes the active bank, after any activation or
-swap made in that cycle, together with that bank's valid bit. Every table and
+swap made in that cycle, together with that bank's valid bit. A scrub
+crossing may take the shadow bank instead (section 13.4), and what follows
+then holds for the bank it took. Every table and
 constant the crossing reads comes from that bank, whatever happens to the
 active bank while the crossing is in flight. The crossing reads its bank from
 its cycle 11 (the first cut read) to its cycle T_SCORE (the threshold
@@ -1314,7 +1319,8 @@ in place of the event's status, so its trigger bits are clear and its
 feature beats in a spy line are zero. Its BANK, MODEL, PERR, BX, ORBIT, RUN
 and SEQ fields are those of any crossing, and PLAY is clear.
 
-Each bank b has a step count STEP_b of DEPTH bits. A scrub crossing of bank
+Each bank b has a step count STEP_b of DEPTH bits, read in SCRUB_STEP with
+the bits above DEPTH at 0. A scrub crossing of bank
 b takes STEP_b in its cycle 0, and STEP_b advances by one at the end of that
 cycle, wrapping from 2^DEPTH - 1 to 0. In such a crossing every engine and
 every slot ignores the compares: level l takes bit l of the step as its
@@ -1349,7 +1355,9 @@ reset clears:
 
 * when S is valid and STATUS.BUSY is clear at the start of cycle 0, the
   crossing takes A if the bit is 0 and S if it is 1, and the bit toggles at
-  the end of cycle 0,
+  the end of cycle 0 (BUSY is the bit that STATUS reads, so it is also set
+  in the two cycles after a LOAD that is refused or has invalid
+  parameters),
 * otherwise the crossing takes A and the bit is unchanged.
 
 A scrub crossing that takes S is one more crossing that took S in the sense
@@ -1378,9 +1386,12 @@ PERR_INFO and PERR_ORBIT with its crossing's BX, low 16 bits of the orbit
 count, bank, PERR field, scrub flag and, for a scrub crossing, its step
 (0 otherwise). The capture is made at the end of cycle d + 1 when the PERR
 bit reads clear in cycle d + 1 or a W1C of the PERR bit is written in cycle
-d + 1, and it is held until the bit is cleared. A failure decided in the
-cycle before a W1C of the bit is written therefore leaves the bit set and is
-captured. Engine and level are not captured.
+d + 1, and it is held while the bit is set. After the bit is cleared the
+registers keep the capture until the next one, and until the first capture
+after reset they read 0. A failure decided in the cycle before a W1C of the
+bit is written therefore leaves the bit set and is captured. STEP holds
+DEPTH bits with the bits above DEPTH at 0. Engine and level are not
+captured.
 
 A failure needs software to act. It reloads the bank into the shadow and
 swaps, or reloads with RUN clear. The block never rewrites a row itself,
