@@ -816,6 +816,10 @@ class Bench {
   void add_cover_tests(std::map<std::string, void (Bench::*)()>& tests);
   void test_cover();
 
+  // error counters past saturation (saturate_tests.cpp)
+  void add_saturate_tests(std::map<std::string, void (Bench::*)()>& tests);
+  void test_saturate();
+
   // mixed scenarios (mix_tests.cpp)
   void add_mix_tests(std::map<std::string, void (Bench::*)()>& tests);
   void mix_begin();
