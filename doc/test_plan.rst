@@ -788,6 +788,47 @@ cover_reset_marker  reset with a load and the stream in flight, then the
                     in the second
 =================== ==========================================================
 
+7.5 Counter saturation
+----------------------
+
+The run saturate_f16 drives two RC counters past 65,535 at F16_E4_D4_C1. It
+is in dv/tb/saturate_tests.cpp and in the last section of dv/tests/tests.txt.
+Before the lock, one bit of a level-0 node of the active bank is flipped
+through the node backdoor, in a slot whose class is reported, so that every
+crossing counts a parity failure in ERR_PARITY. The bit is a cut bit or the
+parity bit, chosen by the seed. From the first crossing after the lock, every
+crossing carries a stray beat in phase 0 ahead of a valid event, so that
+every crossing counts in ERR_STRAY. Both counters are cleared four crossings
+after the lock, and the run is 70,000 crossings long.
+
+Every counter read is compared at its exact counting cycle with the errors
+decided since the last clear, limited to 65,535, and every trigger word is
+compared with the reference model. The run adds the checks given in the
+following table, where d is the decision cycle of an increment.
+
+=================== ==========================================================
+Step                Check
+=================== ==========================================================
+approach            both counters read every 8,192 crossings up to 65,510,
+                    then back to back with IRQ_STATUS until both have counted
+                    24 increments past 65,535. No read is below the one
+                    before it or above 65,535, one lies between 65,510 and
+                    65,534, and at least two read 65,535
+held                reads every 250 crossings until 640 crossings before the
+                    end, by when each counter must have counted at least
+                    1,000 increments past 65,535
+clear at d + 1      each saturated counter cleared in cycle d + 1 of an
+                    increment and read in the second cycle after the clear,
+                    which must return 1
+clear at d + 2      each counter cleared in cycle d + 2 of an increment and
+                    read in the same way, which must return 0
+restart             after each clear, a read 300 crossings later must lie
+                    between 290 and 320
+=================== ==========================================================
+
+The other RC counters of the map and SPY_SKIPPED are not driven to
+saturation, and the run is made at F16_E4_D4_C1 only.
+
 8. Model banks
 ==============
 

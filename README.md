@@ -166,13 +166,13 @@ again, the first item below. Each row gives an open item and its reason.
 | The parity proof assumes even parity in every node row but the one it watches, and the scrub path proof checks one engine with no table writes, both at FEATURES 16 and DEPTH 4 and 5 only. | The proofs close by k-induction at that size. The drain rule that keeps writes away from a bank in use is proved by the bank proof. |
 | The bound checker of the fail bit takes the XOR of the design's own selected word, so it checks that a failure travels with its slot, not the XOR itself. | The top-level runs and the engine unit testbench check the values end to end. |
 | The active bank is flipped only before the lock or through PARITY_INJECT, never under traffic. | A flip is made only while no crossing of its bank is in flight, so that the cycle of the read does not decide the outcome, and the active bank always has crossings in flight. |
-| The saturation of ERR_PARITY at 65,535 is not reached in `make test`. | No run has that many failing crossings since its last clear. |
+| ERR_PARITY is driven past 65,535 in one run only, saturate_f16 at F16_E4_D4_C1. It is read on its way up, at 65,535 and held there for at least 1,000 more failing crossings, then cleared in the cycle after an increment while saturated and in the cycle after that, and read again as it restarts. | A run needs 65,536 failing crossings after its last clear, so it is not repeated at the other builds. |
 | The two cover points of a LOAD meeting a scrub crossing of the shadow count a LOAD that then waits, not that the crossing took the shadow. | The cover module sees the bank control, not the crossing's bank. parity_shadow_f16 checks the outcome. |
 | The m01 proof takes about 2,600 s on a loaded machine, above the 1,800 s that `make formal` gives it when it is named there. | `make mutants` gives it 5,400 s, and it passes there. |
 | CI has not been run on 2 cores, and at 189 CPU-minutes it needs at least 95 minutes there, against the limit of 120. | On 2 cores formal still runs four proofs at once beside test and mutants. The m01 proof alone takes about 29 minutes of one core, and the longest spy-frame proofs (up to about 1,400 CPU-s together) may come near the per-proof, per-build and per-run limits of 2,700 s, which were set on 8 cores. |
 | The loader bound beside playback is checked loosely for loader reads that carry cut rows, and exactly for the reads after them. | The check counts a playback read only in cycles in which a loader read may go, and the specification does not give the phase of the lanes' cut reads, so the room of the cut queue is taken at its slowest. |
 | The branch of the TARGET cause of a swap cancelled at its boundary is excluded from coverage. | The cause cannot be reached through the registers (interface specification, section 12.4), and the bank proof rules it out. |
-| The saturation of an error count where the register file commits it (one line and one branch arm of etn_regs) is not reached in `make test`. | No run drives one kind of error past 65,535 since its last clear. |
+| Of the counters of the register file, only ERR_STRAY is driven past 65,535 in `make test`, in saturate_f16 at F16_E4_D4_C1, with the same reads and clears as ERR_PARITY. Run alone from the instrumented build of `make test`, it reaches the line and branch arm of etn_regs where an error count saturates at its commit. The other ERR_* counters and SPY_SKIPPED are not driven to saturation. | Each counter needs a run of 65,536 errors of its own kind after its last clear. |
 | The latency sequencer releases the word held in the slot of the due crossing without comparing the word's crossing tag with that crossing. | The held words moved into a register file that is read in phase 9, and no compare of the tag read from it was added. Constant latency is still proved by the latency proof, and the testbench checks the crossing id of every word. |
 | The 64:1 bin select is timed inside one engine only, from the port budget of its bin inputs. | The bin banks, engine and binning are not laid out together. |
 | A balanced clock tree of the whole block with an insertion delay near the SDC's 200 ps has not been shown. The earlier layout of the whole reduced build measured 304 to 752 ps. | The units are laid out alone, each with its own clock tree. |
