@@ -1185,3 +1185,60 @@ with a failure of that bank in flight cannot occur and has no cover point.
 A flip of the active bank under traffic always meets crossings in flight, so
 the runs flip the active bank only before the lock and reach it otherwise
 through loads with PARITY_INJECT.
+
+9.5 Edge cases
+--------------
+
+Three rules of parity have runs of their own, in dv/tb/parity_edge_tests.cpp
+and in the parity edge section of dv/tests/tests.txt. Every word and register
+read is compared with the model as in the other runs, and each run also
+checks its outcome against the values that the interface specification
+gives, worked out in the testbench. A run fails when its case did not occur.
+The runs are given in the following table, with the crossings each ran at
+seed 11.
+
+========================= ============== ========= =============================================
+Run                       Build          Crossings Case
+========================= ============== ========= =============================================
+parity_edge_prescale_f16  F16_E4_D4_C1   628       PRESCALE0 3 and the class 0 threshold at
+                                                   -131072, so every unmasked crossing sets the
+                                                   class bit. The root of tree 0 in slot 0 is
+                                                   set to a cut that about half the event lines
+                                                   take to the left, and every node between the
+                                                   root and the last level goes left. The
+                                                   last-level node of that path is injected. A
+                                                   crossing must show PERR0 exactly when its
+                                                   event goes left at the root, TRIG0 must be set
+                                                   on every third crossing with PERR0 clear, and
+                                                   a crossing with PERR0 set must neither trigger
+                                                   nor move the count. PERR0 crossings must
+                                                   occur with the count at 1 and at 2
+parity_edge_busy_f16      F16_E4_D4_C1   234       a valid shadow, a swap pending 1,000 orbits
+                                                   ahead, PARITY_INJECT armed and the window on.
+                                                   A LOAD is written 1, 2 and 3 cycles before
+                                                   cycle 0 of a scrub crossing met with the
+                                                   alternation bit at 1, and is refused. At 1 and
+                                                   2 cycles BUSY reads set in cycle 0, so that
+                                                   crossing takes the active bank and the next
+                                                   one the shadow. At 3 cycles BUSY reads clear
+                                                   again and the crossing takes the shadow. STATUS
+                                                   must read BUSY and DRAIN at w + 1 (w + 2 for
+                                                   the second LOAD) and CAUSE SWAP two cycles
+                                                   later, with SWAP_PEND and both valid bits set,
+                                                   PARITY_INJECT unchanged with ARM set, and
+                                                   LOAD_ERR set
+parity_edge_class_f32,    F32_E5_D5_C2,  430,      slot 9 mapped to class 3 and its level 0 row
+parity_edge_class_f16     F16_E4_D4_C1   429       injected on every lane, which every crossing
+                                                   reads, with scrubbing on for half the orbit.
+                                                   Every word must carry PERR 0, and ERR_PARITY,
+                                                   PERR_INFO, PERR_ORBIT, STATUS.PERR0 and PERR1
+                                                   and the PERR bit of IRQ_STATUS must read clear
+                                                   throughout, with ``irq`` low while only PERR is
+                                                   enabled. The node RAM must hold the injected
+                                                   words with odd parity
+========================= ============== ========= =============================================
+
+The slot map of section 8.1 of the interface specification has 2-bit fields,
+so a slot can name a class at or above CLASSES, and the loader does not check
+it. Sections 5.3 and 13.1 give the outcome of such a slot, which the last run
+checks.

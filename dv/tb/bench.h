@@ -816,6 +816,10 @@ class Bench {
   void add_cover_tests(std::map<std::string, void (Bench::*)()>& tests);
   void test_cover();
 
+  // parity edge cases (parity_edge_tests.cpp)
+  void add_parity_edge_tests(std::map<std::string, void (Bench::*)()>& tests);
+  void test_parity_edge();
+
   // mixed scenarios (mix_tests.cpp)
   void add_mix_tests(std::map<std::string, void (Bench::*)()>& tests);
   void mix_begin();
