@@ -820,6 +820,10 @@ class Bench {
   void add_saturate_tests(std::map<std::string, void (Bench::*)()>& tests);
   void test_saturate();
 
+  // parity edge cases (parity_edge_tests.cpp)
+  void add_parity_edge_tests(std::map<std::string, void (Bench::*)()>& tests);
+  void test_parity_edge();
+
   // mixed scenarios (mix_tests.cpp)
   void add_mix_tests(std::map<std::string, void (Bench::*)()>& tests);
   void mix_begin();

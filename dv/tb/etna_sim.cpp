@@ -1932,6 +1932,7 @@ int Bench::run() {
   add_bank_tests(kTests);
   add_parity_tests(kTests);
   add_saturate_tests(kTests);
+  add_parity_edge_tests(kTests);
   auto test = kTests.find(options_.test);
   std::string outcome;
   try {
