@@ -2071,8 +2071,6 @@ void Bench::test_bank() {
     // ---------------------------------------------------------------------------
     // Choices
     // ---------------------------------------------------------------------------
-    uint64_t pick(uint64_t range) { return range ? b.rng_() % range : 0; }
-    bool chance(uint64_t percent) { return b.rng_() % 100 < percent; }
     bool missing(int kind) const { return done[static_cast<size_t>(kind)] == 0; }
 
     uint64_t weight(uint64_t base, std::initializer_list<int> kinds) const {
@@ -2084,7 +2082,7 @@ void Bench::test_bank() {
     size_t choose(const std::vector<uint64_t>& weights) {
       uint64_t sum = 0;
       for (uint64_t item : weights) sum += item;
-      uint64_t roll = pick(sum);
+      uint64_t roll = b.pick(sum);
       for (size_t i = 0; i < weights.size(); ++i) {
         if (roll < weights[i]) return i;
         roll -= weights[i];
@@ -2102,7 +2100,7 @@ void Bench::test_bank() {
 
     // ABORT alone or with SWAP or LOAD, which it overrides
     uint32_t abort_bits() {
-      uint64_t roll = pick(5);
+      uint64_t roll = b.pick(5);
       return ETN_CTRL_ABORT | (roll == 0 ? ETN_CTRL_SWAP : roll == 1 ? ETN_CTRL_LOAD : 0u);
     }
 
@@ -2199,7 +2197,7 @@ void Bench::test_bank() {
 
     void add_run_change(RandomPlan& plan, uint64_t from, uint64_t to) {
       for (int attempt = 0; attempt < 4; ++attempt) {
-        uint64_t at = from + pick(to - from + 1);
+        uint64_t at = from + b.pick(to - from + 1);
         if (!fits(plan, at)) continue;
         plan.commands.push_back({at, 0, true, "RUN change"});
         return;
@@ -2208,8 +2206,8 @@ void Bench::test_bank() {
 
     void add_reads(RandomPlan& plan, uint64_t from, uint64_t to, int count) {
       for (int i = 0; i < count; ++i) {
-        bool status = chance(70);
-        plan.others.push_back(read_at(from + pick(to - from + 1), status ? ETN_STATUS : ETN_IRQ_STATUS, 0, 0,
+        bool status = b.chance(70);
+        plan.others.push_back(read_at(from + b.pick(to - from + 1), status ? ETN_STATUS : ETN_IRQ_STATUS, 0, 0,
                                       status ? "STATUS read" : "IRQ_STATUS read"));
       }
     }
@@ -2219,9 +2217,9 @@ void Bench::test_bank() {
       uint32_t orbit = orbit_now();
       const uint32_t values[] = {orbit, orbit + 1, orbit + kFarAhead, 0};
       for (int attempt = 0; attempt < 4; ++attempt) {
-        uint64_t at = from + pick(to - from + 1);
+        uint64_t at = from + b.pick(to - from + 1);
         if (!fits(plan, at)) continue;
-        plan.others.push_back(write_at(at, ETN_SWAP_ORBIT, values[pick(4)], "SWAP_ORBIT with a swap pending"));
+        plan.others.push_back(write_at(at, ETN_SWAP_ORBIT, values[b.pick(4)], "SWAP_ORBIT with a swap pending"));
         return;
       }
     }
@@ -2267,7 +2265,7 @@ void Bench::test_bank() {
     // that is to run is held, so that its commit can be placed.
     LoadSpec arm(bool refused, const std::string& label) {
       const uint32_t bases[] = {kImageBase, kSecondBase, kThirdBase, kFourthBase};
-      LoadSpec spec = spec_of(pool[pick(pool.size())], bases[base_turn++ % 4], label);
+      LoadSpec spec = spec_of(pool[b.pick(pool.size())], bases[base_turn++ % 4], label);
       if (refused) spec.forced_cause = ETN_CAUSE_SWAP;
       prepare_load(spec);
       armed_image = image_id(spec.image);
@@ -2288,15 +2286,15 @@ void Bench::test_bank() {
     // a wait with STATUS and IRQ_STATUS read now and then, each compared with the model
     void wait_reading(const std::function<bool()>& finished, const std::string& what) {
       uint64_t start = b.cycle_;
-      uint64_t next = b.cycle_ + pick(kPollSpread);
+      uint64_t next = b.cycle_ + b.pick(kPollSpread);
       while (!finished()) {
         if (b.cycle_ - start > b.load_limit_) {
           b.fail("watchdog: " + what + " not done in " + std::to_string(b.load_limit_) + " cycles");
           throw RunAbort("watchdog");
         }
         if (b.cycle_ >= next && b.axil_.idle()) {
-          b.axil_.read(chance(70) ? ETN_STATUS : ETN_IRQ_STATUS);
-          next = b.cycle_ + 8 + pick(kPollSpread);
+          b.axil_.read(b.chance(70) ? ETN_STATUS : ETN_IRQ_STATUS);
+          next = b.cycle_ + 8 + b.pick(kPollSpread);
         }
         step();
       }
@@ -2307,16 +2305,16 @@ void Bench::test_bank() {
     // write at times. RUN is cleared before it at times, so that its commit
     // activates the bank.
     void random_load() {
-      if (run_now() && chance(missing(kSwapActivating) || missing(kLoadActivating) ? 60 : 25)) set_run(false);
+      if (run_now() && b.chance(missing(kSwapActivating) || missing(kLoadActivating) ? 60 : 25)) set_run(false);
       LoadSpec next = arm(false, "random load");
       write_load_regs(next);
       b.write(ETN_IRQ_STATUS, kIrqLoad);
       RandomPlan plan;
-      uint64_t w = cycle_after(kPlanLead) + pick(kPhases);
-      bool with_swap = chance(missing(kLoadWithSwap) ? 60 : 20);
+      uint64_t w = cycle_after(kPlanLead) + b.pick(kPhases);
+      bool with_swap = b.chance(missing(kLoadWithSwap) ? 60 : 20);
       add_command(plan, w, ETN_CTRL_LOAD | (with_swap ? ETN_CTRL_SWAP : 0u), with_swap ? "LOAD with SWAP" : "LOAD");
       add_reads(plan, w - 1, w + 6, 3);
-      if (chance(15)) add_run_change(plan, w + gap(), w + 40);
+      if (b.chance(15)) add_run_change(plan, w + gap(), w + 40);
       execute(plan, next.label);
       load_body(next);
     }
@@ -2326,8 +2324,8 @@ void Bench::test_bank() {
     void load_body(const LoadSpec& spec) {
       uint64_t words = spec.image.size() / 16;
       uint64_t beats = 0;
-      for (uint64_t action = pick(3); action > 0; --action) {
-        beats += 1 + pick((words - beats) / 2);
+      for (uint64_t action = b.pick(3); action > 0; --action) {
+        beats += 1 + b.pick((words - beats) / 2);
         if (beats + 2 >= words) break;
         wait_reading([&] { return b.mem_.loader_beats() >= beats || !b.load_running_; }, spec.label + ": loader beats");
         if (!b.load_running_) break;
@@ -2340,7 +2338,7 @@ void Bench::test_bank() {
           return;
         }
         RandomPlan plan;
-        uint64_t w = cycle_after(kPlanLead) + pick(kPhases);
+        uint64_t w = cycle_after(kPlanLead) + b.pick(kPhases);
         switch (choice) {
           case kSwapIn: add_command(plan, w, ETN_CTRL_SWAP, "SWAP in a load"); break;
           case kRunIn: plan.commands.push_back({w, 0, true, "RUN change in a load"}); break;
@@ -2375,11 +2373,11 @@ void Bench::test_bank() {
       LoadSpec next;
       if (option == kLoadBefore) {
         const uint32_t bases[] = {kImageBase, kSecondBase, kThirdBase, kFourthBase};
-        next = spec_of(pool[pick(pool.size())], bases[base_turn++ % 4], "LOAD before an activation");
+        next = spec_of(pool[b.pick(pool.size())], bases[base_turn++ % 4], "LOAD before an activation");
         write_load_regs(next);
       }
 
-      uint64_t t = cycle_after(kHoldAhead) + pick(kPhases);
+      uint64_t t = cycle_after(kHoldAhead) + b.pick(kPhases);
       uint64_t a = activation_cycle(t);
       b.mem_.release_beat(t);
       RandomPlan plan;
@@ -2388,11 +2386,11 @@ void Bench::test_bank() {
       bool abort_wait = false;
       switch (option) {
         case kAbortAt:
-          at = t + pick(4);
+          at = t + b.pick(4);
           add_command(plan, at, abort_bits(), "ABORT at the commit");
           break;
         case kRunAt:
-          at = t + 1 + pick(3);
+          at = t + 1 + b.pick(3);
           plan.commands.push_back({at, 0, true, "RUN at the commit"});
           break;
         case kSwapAt:
@@ -2400,21 +2398,21 @@ void Bench::test_bank() {
           add_command(plan, at, ETN_CTRL_SWAP, "SWAP in the commit cycle");
           break;
         case kSwapBefore:
-          at = t + 3 + pick(a - t - 2);
+          at = t + 3 + b.pick(a - t - 2);
           add_command(plan, at, ETN_CTRL_SWAP, "SWAP before the activation");
           break;
         case kLoadBefore:
-          at = t + 3 + pick(a - t - 2);
+          at = t + 3 + b.pick(a - t - 2);
           add_command(plan, at, ETN_CTRL_LOAD, "LOAD before the activation");
           plan.others.push_back(write_at(at + gap(), ETN_IRQ_STATUS, kIrqLoad, "LOAD bits cleared"));
           add_reads(plan, at + 1, at + 8, 2);
-          if (locked && chance(missing(kAbortInWait) ? 60 : 20)) {
+          if (locked && b.chance(missing(kAbortInWait) ? 60 : 20)) {
             // the bank active until a was last taken by the crossing of cycle a - 10
             uint64_t s = a - kPhases + static_cast<uint64_t>(t_score) + 1;
             uint64_t from = at + 2 * gap();
             if (from <= s) {
               abort_wait = true;
-              add_command(plan, from + pick(s - from + 1), abort_bits(), "ABORT in the wait");
+              add_command(plan, from + b.pick(s - from + 1), abort_bits(), "ABORT in the wait");
             }
           }
           break;
@@ -2463,12 +2461,12 @@ void Bench::test_bank() {
         option = choose({2, weight(2, {kSwapAborts}), weight(1, {kBoundaryCommand}), weight(1, {kBoundaryCommand}),
                          weight(1, {kSwapsRefused}), weight(2, {kBoundaryInLoad}), weight(1, {kResetInAction})});
       bool follow = shadow && form < kFar && (option == kQuiet || option == kAbortAt || option == kSwapAt || option == kSwapBefore) &&
-                    chance(missing(kWaitAfterSwap) || missing(kAbortInWait) ? 80 : 30);
-      bool far_load = shadow && form >= kFar && chance(missing(kLoadsRefused) ? 60 : 25);
+                    b.chance(missing(kWaitAfterSwap) || missing(kAbortInWait) ? 80 : 30);
+      bool far_load = shadow && form >= kFar && b.chance(missing(kLoadsRefused) ? 60 : 25);
 
       // registers and images first, because the plan starts from the cycle after them
       uint32_t orbit = orbit_now();
-      const uint32_t values[] = {orbit + 1, orbit - static_cast<uint32_t>(pick(3)), orbit + kFarAhead,
+      const uint32_t values[] = {orbit + 1, orbit - static_cast<uint32_t>(b.pick(3)), orbit + kFarAhead,
                                  orbit - kHalfRange - 5};
       b.write(ETN_SWAP_ORBIT, values[form]);
       b.write(ETN_IRQ_STATUS, kIrqLoad);
@@ -2480,13 +2478,13 @@ void Bench::test_bank() {
         write_load_regs(spec);
       }
 
-      uint64_t w = cycle_after(kPlanLead) + pick(kBankOrbit * kPhases);
+      uint64_t w = cycle_after(kPlanLead) + b.pick(kBankOrbit * kPhases);
       uint64_t due = boundary(static_cast<uint32_t>(crossing_at(w) / kBankOrbit) + 1);
       RandomPlan plan;
       add_command(plan, w, ETN_CTRL_SWAP, "SWAP");
       add_reads(plan, w - 1, w + 4, 2);
       if (!shadow) {
-        if (chance(20)) add_run_change(plan, w + gap(), w + 40);
+        if (b.chance(20)) add_run_change(plan, w + gap(), w + 40);
         execute(plan, "SWAP with no valid shadow");
         return;
       }
@@ -2503,7 +2501,7 @@ void Bench::test_bank() {
       uint64_t at = 0;
       switch (option) {
         case kAbortBefore:
-          at = first + pick(due - first);
+          at = first + b.pick(due - first);
           add_command(plan, at, abort_bits(), "ABORT of the pending swap");
           break;
         case kAbortAt:
@@ -2515,11 +2513,11 @@ void Bench::test_bank() {
           add_command(plan, at, ETN_CTRL_SWAP, "SWAP in the boundary cycle");
           break;
         case kSwapBefore:
-          at = first + pick(due - first);
+          at = first + b.pick(due - first);
           add_command(plan, at, ETN_CTRL_SWAP, "SWAP with a swap pending");
           break;
         case kLoadBefore:
-          at = due - pick(3);
+          at = due - b.pick(3);
           add_command(plan, at, ETN_CTRL_LOAD, "LOAD before the boundary");
           break;
         default:
@@ -2534,19 +2532,19 @@ void Bench::test_bank() {
       uint64_t from = std::max(due + 1, last_write(plan) + gap());
       bool abort_wait = false;
       if (follow && from < s) {
-        uint64_t y = from + pick(std::min<uint64_t>(s - from, 2 * kPhases));
+        uint64_t y = from + b.pick(std::min<uint64_t>(s - from, 2 * kPhases));
         add_command(plan, y, ETN_CTRL_LOAD, spec.label);
         add_reads(plan, y + 1, s + 4, 4);
-        if (y + gap() <= s && chance(missing(kAbortInWait) ? 70 : 30)) {
+        if (y + gap() <= s && b.chance(missing(kAbortInWait) ? 70 : 30)) {
           abort_wait = true;
-          add_command(plan, y + gap() + pick(s - y - gap() + 1), abort_bits(), "ABORT in the wait");
+          add_command(plan, y + gap() + b.pick(s - y - gap() + 1), abort_bits(), "ABORT in the wait");
         }
       } else if (follow) {
         follow = false;
         b.mem_.clear_hold();
       }
-      if (option != kResetBefore && chance(20)) add_run_change(plan, w + gap(), due + 20);
-      if (option != kResetBefore && option != kAbortBefore && chance(missing(kOrbitInSwap) ? 60 : 20) &&
+      if (option != kResetBefore && b.chance(20)) add_run_change(plan, w + gap(), due + 20);
+      if (option != kResetBefore && option != kAbortBefore && b.chance(missing(kOrbitInSwap) ? 60 : 20) &&
           w + gap() <= due)
         add_orbit_write(plan, w + gap(), due);
 
@@ -2556,7 +2554,7 @@ void Bench::test_bank() {
         end_load();
       }
       if (option == kResetBefore) {
-        uint64_t reset_at = w + 6 + pick(due - w - 5);
+        uint64_t reset_at = w + 6 + b.pick(due - w - 5);
         while (b.cycle_ < reset_at) step();
         random_reset();
         return;
@@ -2573,26 +2571,26 @@ void Bench::test_bank() {
     // meets a SWAP, a refused LOAD, an ABORT in a boundary cycle or a reset.
     // A LOAD is written when the label of its armed image is given.
     void far_swap(RandomPlan& plan, uint64_t w, const std::string& load) {
-      uint64_t end = w + gap() + kPhases + pick(2 * kBankOrbit * kPhases);
+      uint64_t end = w + gap() + kPhases + b.pick(2 * kBankOrbit * kPhases);
       bool with_load = !load.empty();
-      if (chance(30)) {
-        uint64_t at = w + gap() + pick(end - w - gap());
+      if (b.chance(30)) {
+        uint64_t at = w + gap() + b.pick(end - w - gap());
         if (fits(plan, at)) add_command(plan, at, ETN_CTRL_SWAP, "SWAP with a far swap pending");
       }
       if (with_load) {
-        uint64_t at = w + gap() + pick(end - w - gap());
+        uint64_t at = w + gap() + b.pick(end - w - gap());
         with_load = fits(plan, at);
         if (with_load) {
           add_command(plan, at, ETN_CTRL_LOAD, load);
           add_reads(plan, at + 1, at + 5, 2);
         }
       }
-      if (chance(20)) add_run_change(plan, w + gap(), end);
-      if (chance(missing(kOrbitInSwap) ? 70 : 30)) add_orbit_write(plan, w + gap(), end);
-      bool reset = chance(missing(kResetInAction) ? 30 : 5);
+      if (b.chance(20)) add_run_change(plan, w + gap(), end);
+      if (b.chance(missing(kOrbitInSwap) ? 70 : 30)) add_orbit_write(plan, w + gap(), end);
+      bool reset = b.chance(missing(kResetInAction) ? 30 : 5);
       uint64_t abort_at = std::max(end, last_write(plan) + gap());
       uint64_t boundary_at = boundary(static_cast<uint32_t>(crossing_at(w) / kBankOrbit) + 1);
-      if (!reset && chance(30) && boundary_at > last_write(plan) + gap()) abort_at = boundary_at;
+      if (!reset && b.chance(30) && boundary_at > last_write(plan) + gap()) abort_at = boundary_at;
       if (!reset) {
         add_command(plan, abort_at, abort_bits(), "ABORT of a far swap");
         add_reads(plan, abort_at - 1, abort_at + 4, 2);
@@ -2609,7 +2607,7 @@ void Bench::test_bank() {
     // ---------------------------------------------------------------------------
     void random_run_change() {
       RandomPlan plan;
-      uint64_t w = cycle_after(kPlanLead) + pick(kBankOrbit * kPhases);
+      uint64_t w = cycle_after(kPlanLead) + b.pick(kBankOrbit * kPhases);
       plan.commands.push_back({w, 0, true, "RUN change"});
       add_reads(plan, w - 1, w + 4, 2);
       execute(plan, "RUN change");
@@ -2619,7 +2617,7 @@ void Bench::test_bank() {
       idle_port();
       bool busy = b.model_.load_running() || b.model_.swap_pending() || b.model_.activating();
       check_random_words("before reset");
-      b.reset(2 + static_cast<int>(pick(8)));
+      b.reset(2 + static_cast<int>(b.pick(8)));
       b.checker_.capture(0);
       after_reset();
       commits.clear();
@@ -2636,15 +2634,15 @@ void Bench::test_bank() {
     void restart() {
       b.write(ETN_ORBIT_LEN, kBankOrbit);
       b.write(ETN_IRQ_ENABLE, kIrqSwap | kIrqLoad);
-      bool lock_first = segments++ == 0 || chance(missing(kMaskedBeforeLoad) || missing(kMaskedInLoad) ? 90 : 50);
-      if (chance(50)) set_run(true);
+      bool lock_first = segments++ == 0 || b.chance(missing(kMaskedBeforeLoad) || missing(kMaskedInLoad) ? 90 : 50);
+      if (b.chance(50)) set_run(true);
       if (lock_first) {
         start_stream();
-        run_to(1 + static_cast<int64_t>(pick(30)));
+        run_to(1 + static_cast<int64_t>(b.pick(30)));
       }
       random_load();
       if (!locked) {
-        if (!run_now() && chance(70)) set_run(true);
+        if (!run_now() && b.chance(70)) set_run(true);
         start_stream();
       }
     }
@@ -2737,8 +2735,8 @@ void Bench::test_bank() {
         uint64_t elapsed = b.cycle_ - random_begin;
         bool all = std::none_of(done.begin(), done.end(), [](uint64_t count) { return count == 0; });
         if (elapsed >= length && (all || elapsed >= 3 * length)) break;
-        run_to(b.crossing() + 1 + static_cast<int64_t>(pick(12)));
-        for (uint64_t i = pick(kPhases); i > 0; --i) step();
+        run_to(b.crossing() + 1 + static_cast<int64_t>(b.pick(12)));
+        for (uint64_t i = b.pick(kPhases); i > 0; --i) step();
         idle_port();
         b.write(ETN_IRQ_STATUS, kIrqSwap | kIrqLoad);
         b.read(ETN_STATUS);
@@ -2757,7 +2755,7 @@ void Bench::test_bank() {
           case kSwap: random_swap(); break;
           case kRun: random_run_change(); break;
           default:
-            for (uint64_t i = pick(kBankOrbit * kPhases); i > 0; --i) step();
+            for (uint64_t i = b.pick(kBankOrbit * kPhases); i > 0; --i) step();
             random_reset();
             break;
         }

@@ -614,6 +614,8 @@ class Bench {
   StreamDriver stream_;
   Checker checker_;
   std::mt19937_64 rng_;
+  uint64_t pick(uint64_t range) { return range ? rng_() % range : 0; }
+  bool chance(uint64_t percent) { return rng_() % 100 < percent; }
 
   std::vector<uint8_t> image_;
   std::vector<uint8_t> second_image_;

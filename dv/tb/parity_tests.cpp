@@ -285,11 +285,8 @@ void Bench::test_parity() {
     uint64_t ram_words = 0;
 
     // ---------------------------------------------------------------------------
-    // Choices and waits
+    // Waits
     // ---------------------------------------------------------------------------
-    uint64_t pick(uint64_t range) { return range ? b.rng_() % range : 0; }
-    bool chance(uint64_t percent) { return b.rng_() % 100 < percent; }
-
     void step() { b.tick(); }
     void run_to(int64_t n) {
       while (b.crossing() < n) step();
@@ -732,7 +729,7 @@ void Bench::test_parity() {
           int engine = (level + k * (ETN_ENGINES / 2 + 1) + salt) % ETN_ENGINES;
           if (level == kDepth - 1 && k == 1) engine = ETN_ENGINES - 1;
           int index = level == 0 ? 0 : pick_node(bank, slot, engine, level);
-          int bit = static_cast<int>(pick(kNodeStates));
+          int bit = static_cast<int>(b.pick(kNodeStates));
           flip(bank, engine, level, slot, index, bit,
                "bank " + std::to_string(bank) + " level " + std::to_string(level) + " engine " + std::to_string(engine) +
                    " slot " + std::to_string(slot) + " node " + std::to_string(index) + " bit " + std::to_string(bit));
@@ -814,10 +811,10 @@ void Bench::test_parity() {
       b.idle(4);
       int bank = b.model_.active_bank();
       int deep = kDepth - 1;
-      flip(bank, trees[0][1], 1, trees[0][0], 1, static_cast<int>(pick(kNodeStates)), "level 1 right node");
-      flip(bank, trees[0][1], deep, trees[0][0], kPass - 1, static_cast<int>(pick(kNodeStates)),
+      flip(bank, trees[0][1], 1, trees[0][0], 1, static_cast<int>(b.pick(kNodeStates)), "level 1 right node");
+      flip(bank, trees[0][1], deep, trees[0][0], kPass - 1, static_cast<int>(b.pick(kNodeStates)),
            "rightmost node of the last level");
-      flip(bank, trees[1][1], deep - 1, trees[1][0], (1 << (deep - 1)) - 1, static_cast<int>(pick(kNodeStates)),
+      flip(bank, trees[1][1], deep - 1, trees[1][0], (1 << (deep - 1)) - 1, static_cast<int>(b.pick(kNodeStates)),
            "rightmost node of level " + std::to_string(deep - 1));
 
       b.set_run(true);
@@ -887,8 +884,8 @@ void Bench::test_parity() {
       int active = b.model_.active_bank();
       int shadow = 1 - active;
       b.swap_at(b.model_.orbit_count() + kFarOrbits);
-      flip(shadow, ETN_ENGINES - 1, 1, 3, 1, static_cast<int>(pick(kNodeStates)), "level 1 row of the shadow");
-      flip(shadow, 0, kDepth - 1, 8, kPass / 2, static_cast<int>(pick(kNodeStates)), "last level row of the shadow");
+      flip(shadow, ETN_ENGINES - 1, 1, 3, 1, static_cast<int>(b.pick(kNodeStates)), "level 1 row of the shadow");
+      flip(shadow, 0, kDepth - 1, 8, kPass / 2, static_cast<int>(b.pick(kNodeStates)), "last level row of the shadow");
       scrub_on(4, kParityOrbit - 5);
       b.wait_until([&] { return scrubs_taken[static_cast<size_t>(shadow)] >= 2 * kPass; },
                    static_cast<uint64_t>(kPass) * 8 * kParityOrbit * kPhases, "two passes of the shadow");
@@ -916,7 +913,7 @@ void Bench::test_parity() {
                                       : "LOAD in cycle 0 of a scrub crossing of the shadow");
         stage_load(spec);
         uint64_t c0 = next_shadow_scrub(4, kParityOrbit - 5, b.write_lag() + kWriteDelay + 4);
-        uint64_t w = c0 + (round ? 5 + pick(5) : 0);
+        uint64_t w = c0 + (round ? 5 + b.pick(5) : 0);
         AxilWrite written = write_at(w, ETN_CTRL, (b.rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD);
         uint64_t start = b.model_.milestones().load_start;
         uint64_t want = c0 + static_cast<uint64_t>(t_score) + 1;
@@ -1005,7 +1002,7 @@ void Bench::test_parity() {
 
       // swaps at boundaries where the step of the active bank is inside a pass
       for (int swap = 0; swap < 3; ++swap) {
-        run_for(kParityOrbit / 2 + static_cast<int64_t>(pick(kParityOrbit)));
+        run_for(kParityOrbit / 2 + static_cast<int64_t>(b.pick(kParityOrbit)));
         b.wait_until(
             [&] {
               uint32_t step = ETN_SCRUB_STEP_OF(b.model_.parity().scrub_step, b.model_.active_bank());
@@ -1102,7 +1099,7 @@ void Bench::test_parity() {
                    static_cast<uint64_t>(kPass) * 4 * kParityOrbit * kPhases, "a pass");
       b.wait_until([&] { uint32_t bx = b.model_.bx(); return bx >= first + 3 && bx <= last - 3; }, 4 * kParityOrbit * kPhases,
                    "a crossing in the window");
-      b.idle(pick(kPhases));
+      b.idle(b.pick(kPhases));
       if (b.model_.counters().parity_failures == 0) b.fail("parity_reset: no parity failure before the reset");
       std::printf("note: parity_reset: %u parity failures, SCRUB_PASS %s before the reset at BX %u\n",
                   b.model_.counters().parity_failures, hex(b.model_.parity().scrub_pass).c_str(), b.model_.bx());
@@ -1202,7 +1199,7 @@ void Bench::test_parity() {
         at = b.next_phase0() + 4 * kPhases + static_cast<uint64_t>(phase);
         write_at(at, ETN_ERR_PARITY, 0);
         read_at(at + 2, ETN_ERR_PARITY);
-        run_for(1 + static_cast<int64_t>(pick(3)));
+        run_for(1 + static_cast<int64_t>(b.pick(3)));
       }
 
       // a word outside the node rows injects nothing, and two reloads clear
@@ -1438,9 +1435,9 @@ void Bench::test_parity() {
       // scrub crossings of the shadow stop first, so that one is never in flight
       uint32_t saved = b.rw_[ETN_SCRUB];
       if (saved & ETN_SCRUB_EN) scrub_off();
-      int level = static_cast<int>(pick(kDepth));
-      flip(shadow, static_cast<int>(pick(ETN_ENGINES)), level, static_cast<int>(pick(kSlotsPerCrossing)),
-           static_cast<int>(pick(1u << level)), static_cast<int>(pick(kNodeStates)));
+      int level = static_cast<int>(b.pick(kDepth));
+      flip(shadow, static_cast<int>(b.pick(ETN_ENGINES)), level, static_cast<int>(b.pick(kSlotsPerCrossing)),
+           static_cast<int>(b.pick(1u << level)), static_cast<int>(b.pick(kNodeStates)));
       if (saved & ETN_SCRUB_EN) b.write(ETN_SCRUB, saved);
       ++done[kShadowFlips];
     }
@@ -1448,17 +1445,17 @@ void Bench::test_parity() {
     void random_load() {
       const std::vector<uint8_t>* sources[] = {&b.image_, &b.second_image_, &b.partner_image_};
       const uint32_t bases[] = {kImageBase, kShadowBase, kPartnerBase, kReloadBase};
-      bool injected = chance(50);
+      bool injected = b.chance(50);
       if (injected) {
-        int level = static_cast<int>(pick(kDepth));
-        uint32_t word = chance(85) ? node_row_word(level, static_cast<int>(pick(kGroups)),
-                                                   static_cast<int>(pick(kSlotsPerCrossing)),
-                                                   static_cast<int>(pick(1u << level)))
-                                   : static_cast<uint32_t>(pick(static_cast<uint64_t>(b.shape_.words())));
-        arm(word, static_cast<uint32_t>(1 + pick(255)));
+        int level = static_cast<int>(b.pick(kDepth));
+        uint32_t word = b.chance(85) ? node_row_word(level, static_cast<int>(b.pick(kGroups)),
+                                                   static_cast<int>(b.pick(kSlotsPerCrossing)),
+                                                   static_cast<int>(b.pick(1u << level)))
+                                   : static_cast<uint32_t>(b.pick(static_cast<uint64_t>(b.shape_.words())));
+        arm(word, static_cast<uint32_t>(1 + b.pick(255)));
       }
-      if (chance(30)) b.set_run(false);
-      b.load(spec_of(*sources[pick(3)], bases[pick(4)], injected ? "random injected load" : "random load"));
+      if (b.chance(30)) b.set_run(false);
+      b.load(spec_of(*sources[b.pick(3)], bases[b.pick(4)], injected ? "random injected load" : "random load"));
       if (b.model_.activating()) b.wait_activation();
       ++done[injected ? kInjectedLoads : kCleanLoads];
       b.write(ETN_IRQ_ENABLE, ETN_IRQ_PERR | ETN_IRQ_LOAD_DONE);
@@ -1466,8 +1463,8 @@ void Bench::test_parity() {
     }
 
     void random_window() {
-      uint32_t first = static_cast<uint32_t>(pick(kParityOrbit));
-      uint32_t last = static_cast<uint32_t>(pick(kParityOrbit));
+      uint32_t first = static_cast<uint32_t>(b.pick(kParityOrbit));
+      uint32_t last = static_cast<uint32_t>(b.pick(kParityOrbit));
       b.write(ETN_SCRUB, ETN_SCRUB_EN | ETN_SCRUB_WINDOW(first, last));
       ++done[kWindows];
     }
@@ -1492,10 +1489,10 @@ void Bench::test_parity() {
         return true;
       };
       while (b.cycle_ - begin_cycle < length || (!actions_done() && b.cycle_ - begin_cycle < 3 * length)) {
-        run_for(1 + static_cast<int64_t>(pick(3 * kParityOrbit)));
-        b.idle(pick(kPhases));
+        run_for(1 + static_cast<int64_t>(b.pick(3 * kParityOrbit)));
+        b.idle(b.pick(kPhases));
         idle_port();
-        switch (pick(12)) {
+        switch (b.pick(12)) {
           case 0:
           case 1: random_flip(); break;
           case 2:
@@ -1525,9 +1522,9 @@ void Bench::test_parity() {
             ++done[kRunChanges];
             break;
           default:
-            if (chance(25)) {
+            if (b.chance(25)) {
               check_records("before reset");
-              b.reset(2 + static_cast<int>(pick(8)));
+              b.reset(2 + static_cast<int>(b.pick(8)));
               ++done[kResets];
               begin();
               b.write(ETN_IRQ_ENABLE, ETN_IRQ_PERR | ETN_IRQ_LOAD_DONE);
