@@ -1051,10 +1051,11 @@ boundary cycle cannot occur and has no cover point either.
 
 The parity runs are in dv/tb/parity_tests.cpp and in the parity section of
 dv/tests/tests.txt. A node word is flipped through a backdoor into the node
-RAM and, in the same gap between two cycles, in the reference model. A flip
-is made only while no crossing of its bank is between its cycle 0 and its
-cycle T_SCORE, so that the cycle of the read cannot decide the outcome. A word
-that the model still marks as read during a flip fails the run.
+RAM and, in the same gap between two cycles, in the reference model. Except
+in parity_live, a flip is made only while no crossing of its bank is between
+its cycle 0 and its cycle T_SCORE, so that the cycle of the read cannot decide
+the outcome, and a word that the model still marks as read during a flip
+fails the run.
 
 Besides the compare of every word and register read with the model, each
 run keeps its own account of the tables of both banks: the image of each
@@ -1076,6 +1077,36 @@ The common word checker compares PERR in every word of every run. A run that
 neither flips a node nor loads with ARM set must show PERR clear in every
 word. In every run a word with PERR set must have MODEL set and its trigger
 bits clear in its PERR classes.
+
+parity_live flips node words of the active bank under traffic and restores
+them later. A crossing reads its bank from its cycle 11 to its cycle T_SCORE
+(interface specification, section 12.1), so it reads a flip made before its
+cycle 11 and never one made after its cycle T_SCORE. A crossing is in flight
+at a flip or restore when the last cycle before the change and the first
+cycle after it both lie in its cycles 11 to T_SCORE. For those crossings
+only, each class may show the outcome with the change or the outcome without
+it, and the two differ only in the class of the slot whose path passes
+through the node. Every other class of those words, and every other word, is
+compared exactly, including the words that read a change made in their
+cycles 0 to 10. For each change the tolerance therefore covers crossings
+whose cycle 0 lies in a span of T_SCORE - 11 cycles, which is four crossings
+at the default build and three or four at F16_E4_D4_C1. It is that wide
+because the specification gives the cycles in which a crossing reads its
+bank, not the cycle in which each level reads its node. Changes are made at
+least T_SCORE cycles apart, so no crossing is in flight at two of them. The
+common checker leaves the fields of the tree path open in every word that the
+model marks as read during a change and prints their number, and the
+parity_live scenario compares those words as above.
+
+ERR_PARITY, PERR_INFO, PERR_ORBIT and the PERR bits of STATUS and IRQ_STATUS
+are read at random times in parity_live, among W1C writes of PERR and clears
+of ERR_PARITY. Each read is compared once every word it depends on has been
+released, with an account of the failures that applies the counting, raise
+and capture rules of section 13.5 of the interface specification. The
+account takes each crossing with the PERR of the model, except that a
+crossing in flight at a change is taken with the PERR that its word showed,
+once the word has matched one of its two outcomes. With the PERR of the model
+throughout, the account must also give the value that the model gives.
 
 9.2 Runs
 --------
@@ -1148,6 +1179,18 @@ parity_window_f16      F16_E4_D4_C1    726       a window that wraps, EN and the
                                                  window with the scrub registers read in the first
                                                  cycle after it; every word's status against the
                                                  SCRUB value in force at its cycle 0
+parity_live,           F64_E16_D6_C4,  1,305,    node words of the active bank flipped under
+parity_live_f16        F16_E4_D4_C1    1,276     traffic at random cycles, up to three at a
+                                                 time, at random levels, engines and slots, a
+                                                 stored 0 and a stored 1 in turn, and each
+                                                 restored later, with scrub crossings in a
+                                                 window that wraps; ERR_PARITY, PERR_INFO,
+                                                 PERR_ORBIT, STATUS and IRQ_STATUS read at
+                                                 random times among W1C writes of PERR and
+                                                 clears of ERR_PARITY. A run fails unless it
+                                                 flips at three levels or more and both bit
+                                                 values, and has a word in flight at a change
+                                                 in the class that the node decides
 parity_random_f16,     F16_E4_D4_C1,   19,579,   flips of the shadow, injected and clean loads,
 parity_random          F64_E16_D6_C4   19,758    swaps, windows, scrub stops, W1C of PERR,
                                                  ERR_PARITY clears, RUN changes and resets at
@@ -1182,6 +1225,9 @@ with a failure of that bank in flight cannot occur and has no cover point.
 9.4 Limits
 ----------
 
-A flip of the active bank under traffic always meets crossings in flight, so
-the runs flip the active bank only before the lock and reach it otherwise
-through loads with PARITY_INJECT.
+In parity_live, a crossing in flight at a flip or restore may show either
+outcome in the class that the node decides. For those classes the run checks
+that the word matches one of the two outcomes and that the registers follow
+it, but not which of the two the design gave. Flips under traffic are made in
+the active bank only, with no load, swap or reset among them, and the shadow
+bank is flipped only while no crossing of it is in flight.

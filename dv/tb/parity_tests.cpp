@@ -24,6 +24,13 @@ constexpr uint64_t kWordReports     = 12;
 constexpr int      kNodeStates      = 14;    // bits of a node word with its parity bit
 constexpr int      kCutPad          = 127;
 constexpr int      kSlotsPerCrossing = 10;
+constexpr uint64_t kFirstRead       = 11;    // cycle of a crossing's first cut read, where its bank reads begin
+constexpr size_t   kLiveNodes       = 3;     // node words flipped at once under traffic
+constexpr uint64_t kLiveSpread      = 150;   // cycles added at random to T_SCORE between two flips
+constexpr uint64_t kAccessSpread    = 40;
+
+// registers that follow the PERR fields of the words
+constexpr uint32_t kPerrRegs[5] = {ETN_ERR_PARITY, ETN_PERR_INFO, ETN_PERR_ORBIT, ETN_STATUS, ETN_IRQ_STATUS};
 
 // trigger word fields
 constexpr int kScoreLsb  = 0;
@@ -184,7 +191,8 @@ std::vector<uint8_t> noisy_nodes(std::vector<uint8_t> image, uint64_t seed) {
 }
 
 const char* const kParityNames[] = {"parity_flip", "parity_scrub", "parity_shadow", "parity_play", "parity_swap_pass",
-                                    "parity_reset", "parity_inject", "parity_invalid", "parity_window", "parity_random"};
+                                    "parity_reset", "parity_inject", "parity_invalid", "parity_window", "parity_random",
+                                    "parity_live"};
 
 }  // namespace
 
@@ -238,6 +246,7 @@ void Bench::test_parity() {
       std::array<uint8_t, 16> model_word{};
       std::array<uint8_t, 16> word{};
       bool have_word = false;
+      uint8_t shown_perr = 0;  // PERR as the registers must count it
     };
     struct Event {
       uint64_t cycle;
@@ -395,6 +404,11 @@ void Bench::test_parity() {
     void flip(int bank, int engine, int level, int slot, int index, int bit, const std::string& what = "") {
       b.wait_until([&] { return !b.model_.bank_in_flight(bank); }, kFlipWait,
                    "a gap with no crossing of bank " + std::to_string(bank) + " in flight");
+      flip_now(bank, engine, level, slot, index, bit, what);
+    }
+
+    // The same before the next cycle, with crossings of the bank in flight or not
+    void flip_now(int bank, int engine, int level, int slot, int index, int bit, const std::string& what = "") {
       std::vector<Version>& list = versions[static_cast<size_t>(bank)];
       size_t key = node_key(slot, engine, level, index);
       if (!list.empty() && list.back().image >= 0) ram_word(bank, engine, level, slot, index, list.back());
@@ -569,7 +583,8 @@ void Bench::test_parity() {
     void check_records(const std::string& segment) {
       uint64_t before = words_checked;
       for (; next_record < records.size(); ++next_record) {
-        const Record& r = records[next_record];
+        Record& r = records[next_record];
+        r.shown_perr = r.perr;
         apply_events(r.cycle0);
         size_t bank = static_cast<size_t>(r.bank & 1);
         std::string where = "word of cycle 0 " + std::to_string(r.cycle0) + " (bank " + std::to_string(r.bank) +
@@ -600,6 +615,10 @@ void Bench::test_parity() {
         if (!r.defined) {
           ++words_masked;
           if (perr) fault(where + ": PERR " + hex(perr) + " with MODEL clear");
+          continue;
+        }
+        if (r.unsure && live) {
+          check_live(r, where);
           continue;
         }
         if (r.unsure) {
@@ -1558,11 +1577,392 @@ void Bench::test_parity() {
       b.irq_report("parity_random");
       if (!missed.empty()) b.fail("parity_random: no " + missed + ", the case was not exercised");
     }
+
+    // ===========================================================================
+    // Flips of the active bank under traffic
+    // ===========================================================================
+    // A crossing reads its bank from its cycle 11 to its cycle T_SCORE. A flip
+    // or restore made between two of those cycles may be read or not, so each
+    // class of such a crossing may show either outcome, and the PERR registers
+    // must then follow the PERR that its word shows.
+    struct LiveNode {
+      int engine = 0;
+      int level = 0;
+      int slot = 0;
+      int index = 0;
+      int bit = 0;
+    };
+    struct Held {
+      uint32_t addr;
+      uint64_t cycle;  // AR handshake
+      uint32_t expected;
+      uint32_t mask;
+      uint32_t resp;
+      uint32_t rdata = 0;
+      uint32_t rresp = 0;
+      bool done = false;
+    };
+    struct Clear {
+      uint64_t cycle;  // write cycle
+      bool counter;    // ERR_PARITY, otherwise the PERR bit of IRQ_STATUS
+    };
+    struct Account {
+      uint32_t counter = 0;
+      bool irq = false;
+      std::array<bool, 2> sticky{};
+      uint32_t info = 0;
+      uint32_t orbit = 0;
+    };
+
+    bool live = false;
+    std::vector<Held> held;
+    std::map<const AxilRead*, size_t> held_open;
+    size_t next_held = 0;
+    std::vector<Clear> clears;
+    uint64_t live_flips = 0;
+    uint64_t live_restores = 0;
+    std::array<uint64_t, 2> bit_values{};  // flips of a stored 0 and of a stored 1
+    uint32_t live_levels = 0;
+    uint32_t live_engines = 0;
+    uint32_t live_slots = 0;
+    uint64_t words_straddling = 0;  // reads straddle a flip or restore
+    uint64_t words_split = 0;       // of those, with a class that the node decides
+    uint64_t took_with = 0;
+    uint64_t took_without = 0;
+    uint64_t words_early = 0;       // flip in cycles 0 to 10, compared exactly
+    std::array<uint64_t, 5> held_checked{};
+    uint64_t held_moved = 0;
+    uint64_t perr_clears = 0;
+    uint64_t counter_clears = 0;
+
+    static int held_index(uint32_t addr) {
+      for (int i = 0; i < 5; ++i)
+        if (kPerrRegs[i] == addr) return i;
+      return -1;
+    }
+
+    // Score, class bit, PERR bit and trigger bit of class c
+    static std::array<uint64_t, 4> class_fields(const Outcome& out, int c, bool trig_known, bool unmasked) {
+      uint64_t classes = (out.classes >> c) & 1u;
+      uint64_t perr = (out.perr >> c) & 1u;
+      uint64_t trig = trig_known && unmasked ? classes & ~perr & 1u : 0;
+      return {static_cast<uint32_t>(out.scores[static_cast<size_t>(c)]) & 0x3FFFFu, classes, perr, trig};
+    }
+
+    static std::string fields_text(const std::array<uint64_t, 4>& fields) {
+      return "SCORE " + hex(fields[0]) + " CLASS " + std::to_string(fields[1]) + " PERR " + std::to_string(fields[2]) +
+             " TRIG " + std::to_string(fields[3]);
+    }
+
+    // A word that the model marks as read during a change of its bank
+    void check_live(Record& r, const std::string& where) {
+      const Version* before = nullptr;
+      std::vector<const Version*> between;
+      for (const Version& version : versions[static_cast<size_t>(r.bank)]) {
+        if (version.cycle < r.cycle0 + kFirstRead) before = &version;
+        else if (version.cycle < r.cycle0 + static_cast<uint64_t>(t_score)) between.push_back(&version);
+      }
+      if (!before || before->image < 0) {
+        fault(where + ": MODEL set with no commit into the bank");
+        return;
+      }
+      if (between.size() > 1) throw std::logic_error(where + ": two changes of the bank while the crossing reads it");
+      const ModelTables& t = tables[static_cast<size_t>(before->image)];
+      std::vector<int16_t> features = r.scrub ? std::vector<int16_t>(ETN_FEATURES, 0) : r.features;
+      Outcome without = evaluate(t, before->flips, features, r.scrub, r.step, false);
+      Outcome with = between.empty() ? without : evaluate(t, between.front()->flips, features, r.scrub, r.step, false);
+      if (r.perr != with.perr)
+        fault(where + ": the model gives PERR " + hex(r.perr) + ", the tables and flips give " + hex(with.perr));
+      if (with.perr) ++words_failing;
+      ++(between.empty() ? words_early : words_straddling);
+
+      bool unmasked = Checker::field(r.word, kRunBit, 1) && Checker::field(r.word, kStatusLsb, 3) == etn::kStatusValid;
+      bool trig_known = check_trig && r.prescale_one;
+      if (trig_known) ++trig_checked;
+      bool split = false;
+      bool matched = true;
+      for (int c = 0; c < 4; ++c) {
+        std::array<uint64_t, 4> seen = {Checker::field(r.word, kScoreLsb + 18 * c, 18), Checker::field(r.word, kClassLsb + c, 1),
+                                        Checker::field(r.word, kPerrLsb + c, 1),
+                                        trig_known ? Checker::field(r.word, kTrigLsb + c, 1) : 0};
+        std::array<uint64_t, 4> want = class_fields(with, c, trig_known, unmasked);
+        std::array<uint64_t, 4> other = class_fields(without, c, trig_known, unmasked);
+        if (want != other) split = true;
+        if (seen == want) {
+          if (want != other) ++took_with;
+        } else if (seen == other) {
+          ++took_without;
+        } else {
+          matched = false;
+          fault(where + ": class " + std::to_string(c) + " shows " + fields_text(seen) + ", the path read gives " +
+                fields_text(want) + (want != other ? " or, without the change in flight, " + fields_text(other) : ""));
+        }
+      }
+      if (split) ++words_split;
+      if (matched) r.shown_perr = static_cast<uint8_t>(Checker::field(r.word, kPerrLsb, 4));
+    }
+
+    // Reads of the PERR registers are compared once the words they count are
+    // out, so their checks wait in held. The clears are logged for the account.
+    void hold_reads() {
+      b.axil_.on_read_accept([this](AxilRead& read, uint64_t cycle) {
+        b.expect_read(read, cycle);
+        if (held_index(read.addr) < 0 || !read.check) return;
+        held_open[&read] = held.size();
+        held.push_back({read.addr, cycle, read.expected, read.mask, read.expected_resp});
+        read.check = false;
+      });
+      b.axil_.on_read_done([this](AxilRead& read, uint64_t cycle) {
+        auto open = held_open.find(&read);
+        if (open != held_open.end()) {
+          Held& entry = held[open->second];
+          entry.rdata = read.rdata;
+          entry.rresp = read.rresp;
+          entry.done = !read.aborted;
+          held_open.erase(open);
+        }
+        b.check_read(read, cycle);
+      });
+      b.after_accept_ = [this](const AxilWrite& write, uint64_t) {
+        if (write.addr == ETN_ERR_PARITY && write_effect(write, 0).action) clears.push_back({write.write_cycle, true});
+        if (write.addr == ETN_IRQ_STATUS && (write_effect(write, 0).cleared & ETN_IRQ_PERR))
+          clears.push_back({write.write_cycle, false});
+      };
+    }
+
+    // The PERR registers as a read accepted in cycle r returns them, from the
+    // words checked so far, each failure taken with the model's PERR or with
+    // the PERR that its word showed
+    Account account(uint64_t r, bool shown) const {
+      Account a;
+      uint64_t reset = 0;
+      std::array<uint64_t, 2> commit{};
+      for (const Event& event : events) {
+        if (event.cycle >= r) break;
+        if (event.bank < 0) reset = event.cycle + 1;
+        else commit[static_cast<size_t>(event.bank)] = event.cycle + 1;
+      }
+      uint64_t counted_from = reset;
+      for (const Clear& clear : clears)
+        if (clear.counter && clear.cycle < r && clear.cycle >= reset) counted_from = std::max(counted_from, clear.cycle - 1);
+
+      // A W1C in the cycle of a raise leaves the bit set and lets the failure be captured
+      uint64_t count = 0;
+      size_t next_clear = 0;
+      for (size_t i = 0; i < next_record; ++i) {
+        const Record& record = records[i];
+        uint8_t perr = shown ? record.shown_perr : record.perr;
+        uint64_t decided = record.cycle0 + static_cast<uint64_t>(t_score);
+        if (decided + 2 > r) break;
+        if (!record.defined || !perr || decided < reset) continue;
+        uint64_t raise = decided + 1;
+        for (; next_clear < clears.size() && clears[next_clear].cycle < raise; ++next_clear)
+          if (!clears[next_clear].counter) a.irq = false;
+        bool was_set = a.irq;
+        bool cleared_now = false;
+        for (; next_clear < clears.size() && clears[next_clear].cycle == raise; ++next_clear)
+          if (!clears[next_clear].counter) cleared_now = true;
+        if (!was_set || cleared_now) {
+          bool scrub = record.scrub;
+          a.info = static_cast<uint32_t>(Checker::field(record.model_word, kBxLsb, 12)) | (static_cast<uint32_t>(perr) << 12) |
+                   (static_cast<uint32_t>(record.bank) << 16) | (scrub ? 1u << 17 : 0u) | ((scrub ? record.step : 0u) << 24);
+          a.orbit = static_cast<uint32_t>(Checker::field(record.model_word, kOrbitLsb, 16));
+        }
+        a.irq = true;
+        if (decided >= counted_from) ++count;
+        if (raise >= commit[static_cast<size_t>(record.bank & 1)]) a.sticky[static_cast<size_t>(record.bank & 1)] = true;
+      }
+      for (; next_clear < clears.size() && clears[next_clear].cycle < r; ++next_clear)
+        if (!clears[next_clear].counter && clears[next_clear].cycle >= reset) a.irq = false;
+      a.counter = static_cast<uint32_t>(std::min<uint64_t>(count, kCounterMax));
+      return a;
+    }
+
+    // Held reads against the account, those whose words are all out, or every one at the end
+    void check_held(bool last) {
+      for (; next_held < held.size(); ++next_held) {
+        const Held& h = held[next_held];
+        if (!last && (!h.done || h.cycle + etn::kRelease + kPhases >= b.cycle_)) break;
+        std::string where = std::string("read of ") + find_reg(h.addr)->name + " accepted in cycle " + std::to_string(h.cycle);
+        if (!h.done) {
+          fault(where + ": no response");
+          continue;
+        }
+        if (h.rresp != h.resp) fault(where + ": RRESP " + std::to_string(h.rresp) + ", expected " + std::to_string(h.resp));
+        Account model = account(h.cycle, false);
+        Account shown = account(h.cycle, true);
+        uint32_t bits = 0xFFFFFFFFu;
+        uint32_t from_model = 0;
+        uint32_t want = 0;
+        switch (h.addr) {
+          case ETN_ERR_PARITY:
+            from_model = model.counter;
+            want = shown.counter;
+            break;
+          case ETN_PERR_INFO:
+            from_model = model.info;
+            want = shown.info;
+            break;
+          case ETN_PERR_ORBIT:
+            from_model = model.orbit;
+            want = shown.orbit;
+            break;
+          case ETN_STATUS:
+            bits = ETN_STATUS_PERR0 | ETN_STATUS_PERR1;
+            from_model = (model.sticky[0] ? ETN_STATUS_PERR0 : 0u) | (model.sticky[1] ? ETN_STATUS_PERR1 : 0u);
+            want = (shown.sticky[0] ? ETN_STATUS_PERR0 : 0u) | (shown.sticky[1] ? ETN_STATUS_PERR1 : 0u);
+            break;
+          default:
+            bits = ETN_IRQ_PERR;
+            from_model = model.irq ? ETN_IRQ_PERR : 0u;
+            want = shown.irq ? ETN_IRQ_PERR : 0u;
+            break;
+        }
+        bits &= h.mask;
+        if ((h.rdata ^ h.expected) & h.mask & ~bits)
+          fault(where + ": " + hex(h.rdata) + ", expected " + hex(h.expected) + " under mask " + hex(h.mask & ~bits));
+        if (!bits) continue;
+        if ((from_model ^ h.expected) & bits)
+          fault(where + ": the testbench account of the words gives " + hex(from_model & bits) + ", the model " +
+                hex(h.expected & bits));
+        if ((h.rdata ^ want) & bits)
+          fault(where + ": " + hex(h.rdata & bits) + ", the PERR fields of the words give " + hex(want & bits) +
+                ((want ^ from_model) & bits ? " (with every change in flight read, " + hex(from_model & bits) + ")" : ""));
+        ++held_checked[static_cast<size_t>(held_index(h.addr))];
+        if ((want ^ from_model) & bits) ++held_moved;
+      }
+    }
+
+    // A node word of the active bank not flipped now, and a bit of it that
+    // holds 0 and 1 in turn
+    LiveNode choose_live(int bank, const std::vector<LiveNode>& flipped) {
+      LiveNode node;
+      bool taken = true;
+      for (int tries = 0; tries < 32 && taken; ++tries) {
+        node.level = static_cast<int>(b.pick(kDepth));
+        node.engine = static_cast<int>(b.pick(ETN_ENGINES));
+        node.slot = static_cast<int>(b.pick(kSlotsPerCrossing));
+        if (node.level == 0) node.index = 0;
+        else if (b.chance(75)) node.index = pick_node(bank, node.slot, node.engine, node.level);
+        else node.index = static_cast<int>(b.pick(1u << node.level));
+        taken = false;
+        for (const LiveNode& other : flipped)
+          taken = taken || (other.engine == node.engine && other.level == node.level && other.slot == node.slot &&
+                            other.index == node.index);
+      }
+      if (taken) throw std::logic_error("no node word left to flip");
+      const Version& version = versions[static_cast<size_t>(bank)].back();
+      uint16_t word = stored_word(tables[static_cast<size_t>(version.image)].nodes[node_key(node.slot, node.engine, node.level, node.index)]);
+      uint16_t want = static_cast<uint16_t>(live_flips & 1u);
+      for (int tries = 0; tries < 64; ++tries) {
+        node.bit = static_cast<int>(b.pick(kNodeStates));
+        if (((word >> node.bit) & 1u) == want) break;
+      }
+      ++bit_values[(word >> node.bit) & 1u];
+      return node;
+    }
+
+    void live_access() {
+      uint64_t roll = b.pick(16);
+      if (roll == 0) {
+        b.axil_.write(ETN_IRQ_STATUS, ETN_IRQ_PERR);
+        ++perr_clears;
+      } else if (roll == 1) {
+        b.axil_.write(ETN_ERR_PARITY, 0);
+        ++counter_clears;
+      } else {
+        b.axil_.read(kPerrRegs[roll % 5]);
+      }
+    }
+
+    void test_live() {
+      begin();
+      load(b.image_, kImageBase, "model");
+      int bank = b.model_.active_bank();
+      hold_reads();
+      live = true;
+      b.write(ETN_SCRUB, ETN_SCRUB_EN | ETN_SCRUB_WINDOW(kParityOrbit - 5, 2));
+      b.set_run(true);
+      b.start_stream();
+      run_for(4);
+
+      // Changes are T_SCORE or more cycles apart, so no crossing reads two of them
+      std::vector<LiveNode> flipped;
+      uint64_t end = b.cycle_ + b.options_.crossings * kPhases;
+      uint64_t next_change = b.cycle_ + b.pick(static_cast<uint64_t>(t_score));
+      uint64_t next_access = b.cycle_ + b.pick(kAccessSpread);
+      while (b.cycle_ < end || !flipped.empty()) {
+        if (b.cycle_ >= next_change) {
+          if (!flipped.empty() && (b.cycle_ >= end || flipped.size() >= kLiveNodes || b.chance(45))) {
+            size_t i = static_cast<size_t>(b.pick(flipped.size()));
+            LiveNode node = flipped[i];
+            flipped.erase(flipped.begin() + static_cast<std::ptrdiff_t>(i));
+            flip_now(bank, node.engine, node.level, node.slot, node.index, node.bit);
+            ++live_restores;
+          } else {
+            LiveNode node = choose_live(bank, flipped);
+            flip_now(bank, node.engine, node.level, node.slot, node.index, node.bit);
+            flipped.push_back(node);
+            ++live_flips;
+            live_levels |= 1u << node.level;
+            live_engines |= 1u << node.engine;
+            live_slots |= 1u << node.slot;
+          }
+          next_change = b.cycle_ + static_cast<uint64_t>(t_score) + b.pick(kLiveSpread);
+        }
+        if (b.cycle_ >= next_access && b.axil_.idle()) {
+          live_access();
+          next_access = b.cycle_ + 1 + b.pick(kAccessSpread);
+        }
+        step();
+      }
+      settle();
+      check_ram(bank, "every flip restored");
+      end_run();
+      settle();
+      check_held(true);
+
+      std::printf("note: parity_live: %llu flips and %llu restores of the active bank, levels mask %s, %d engines, %d "
+                  "slots, %llu flips of a 0 and %llu of a 1\n",
+                  static_cast<unsigned long long>(live_flips), static_cast<unsigned long long>(live_restores),
+                  hex(live_levels).c_str(), __builtin_popcount(live_engines), __builtin_popcount(live_slots),
+                  static_cast<unsigned long long>(bit_values[0]), static_cast<unsigned long long>(bit_values[1]));
+      std::printf("note: parity_live: %llu words read across a change, %llu of them with a class that the node "
+                  "decides, showing the outcome with the change in %llu and without it in %llu; %llu words with a "
+                  "change before their cycle 11 compared exactly\n",
+                  static_cast<unsigned long long>(words_straddling), static_cast<unsigned long long>(words_split),
+                  static_cast<unsigned long long>(took_with), static_cast<unsigned long long>(took_without),
+                  static_cast<unsigned long long>(words_early));
+      std::printf("note: parity_live: register reads against the PERR fields of the words: ERR_PARITY %llu, PERR_INFO "
+                  "%llu, PERR_ORBIT %llu, STATUS %llu, IRQ_STATUS %llu, %llu of them apart from the model; %llu W1C "
+                  "of PERR, %llu clears of ERR_PARITY\n",
+                  static_cast<unsigned long long>(held_checked[0]), static_cast<unsigned long long>(held_checked[1]),
+                  static_cast<unsigned long long>(held_checked[2]), static_cast<unsigned long long>(held_checked[3]),
+                  static_cast<unsigned long long>(held_checked[4]), static_cast<unsigned long long>(held_moved),
+                  static_cast<unsigned long long>(perr_clears), static_cast<unsigned long long>(counter_clears));
+      std::string missed;
+      auto need = [&](bool ok, const std::string& what) {
+        if (!ok) missed += (missed.empty() ? "" : ", ") + what;
+      };
+      need(live_restores > 0, "restore");
+      need(__builtin_popcount(live_levels) >= std::min(kDepth, 3), "three levels");
+      need(bit_values[0] > 0 && bit_values[1] > 0, "flips of both bit values");
+      need(words_split > 0, "word with a class that a change in flight decides");
+      need(held_checked[0] > 0 && held_checked[1] > 0 && held_checked[2] > 0, "read of ERR_PARITY, PERR_INFO and PERR_ORBIT");
+      need(perr_clears > 0 && counter_clears > 0, "W1C of PERR and clear of ERR_PARITY");
+      if (!missed.empty()) b.fail("parity_live: no " + missed + ", the case was not exercised");
+    }
   };
 
   struct Unhook {
     Bench& bench;
-    ~Unhook() { bench.after_cycle_ = nullptr; }
+    ~Unhook() {
+      bench.after_cycle_ = nullptr;
+      bench.after_accept_ = nullptr;
+      Bench* owner = &bench;
+      bench.axil_.on_read_accept([owner](AxilRead& read, uint64_t cycle) { owner->expect_read(read, cycle); });
+      bench.axil_.on_read_done([owner](AxilRead& read, uint64_t cycle) { owner->check_read(read, cycle); });
+    }
   } unhook{*this};
   ParityScenario scenario(*this);
   const std::string& name = options_.test;
@@ -1576,9 +1976,10 @@ void Bench::test_parity() {
   else if (name == "parity_invalid") scenario.test_invalid();
   else if (name == "parity_window") scenario.test_window();
   else if (name == "parity_random") scenario.test_random();
+  else if (name == "parity_live") scenario.test_live();
   else throw std::invalid_argument("no parity scenario '" + name + "'");
   if (scenario.faults > kWordReports) fail(name + ": " + std::to_string(scenario.faults) + " faults in all");
-  if (checker_.unsure()) fail(name + ": " + std::to_string(checker_.unsure()) + " words with a flip in flight");
+  if (checker_.unsure() && name != "parity_live") fail(name + ": " + std::to_string(checker_.unsure()) + " words with a flip in flight");
 }
 
 }  // namespace etna_tb

@@ -165,7 +165,7 @@ again, the first item below. Each row gives an open item and its reason.
 | One engine with the parity checks, synthesized alone, grew by 129 cells against the plan's budget of about 120. | The check is an XOR tree with a one-bit registered result and the scrub control is shared, as planned. In the whole build (`make synth`) the engines grew by 88 cells each. |
 | The parity proof assumes even parity in every node row but the one it watches, and the scrub path proof checks one engine with no table writes, both at FEATURES 16 and DEPTH 4 and 5 only. | The proofs close by k-induction at that size. The drain rule that keeps writes away from a bank in use is proved by the bank proof. |
 | The bound checker of the fail bit takes the XOR of the design's own selected word, so it checks that a failure travels with its slot, not the XOR itself. | The top-level runs and the engine unit testbench check the values end to end. |
-| The active bank is flipped only before the lock or through PARITY_INJECT, never under traffic. | A flip is made only while no crossing of its bank is in flight, so that the cycle of the read does not decide the outcome, and the active bank always has crossings in flight. |
+| Under traffic (parity_live), a crossing in flight at a flip or restore of a node of its bank is accepted with or without the change in the class that the node decides, so which of the two the design gives is not checked. | The specification gives the cycles in which a crossing reads its bank, 11 to T_SCORE, and not the cycle in which each level reads its node. Every other class and word is compared exactly, and ERR_PARITY, the capture and the PERR bits of STATUS and IRQ_STATUS must follow the PERR that each word shows. |
 | The saturation of ERR_PARITY at 65,535 is not reached in `make test`. | No run has that many failing crossings since its last clear. |
 | The two cover points of a LOAD meeting a scrub crossing of the shadow count a LOAD that then waits, not that the crossing took the shadow. | The cover module sees the bank control, not the crossing's bank. parity_shadow_f16 checks the outcome. |
 | The m01 proof takes about 2,600 s on a loaded machine, above the 1,800 s that `make formal` gives it when it is named there. | `make mutants` gives it 5,400 s, and it passes there. |
