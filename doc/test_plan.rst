@@ -1185,3 +1185,74 @@ with a failure of that bank in flight cannot occur and has no cover point.
 A flip of the active bank under traffic always meets crossings in flight, so
 the runs flip the active bank only before the lock and reach it otherwise
 through loads with PARITY_INJECT.
+
+9.5 Reset reads and one-cycle edges
+-----------------------------------
+
+The runs in dv/tb/parity_cycle_tests.cpp place register reads in the cycles
+in which sections 13.2 to 13.6 of the interface specification change a value,
+so that each read must return exactly the old or the new value. The
+testbench's AXI4-Lite master has at most one read in flight, and its next
+read is accepted two cycles after the last, so the two reads of an edge
+cannot fall in consecutive cycles of one event. Each edge is therefore read in its last
+old cycle at one event and in its first new cycle at another event of the
+same kind. Every placed read is compared with the reference model, as every
+read is, and is also checked against the rule of the specification, from
+values that the run wrote or read before. A read or write that is not
+accepted in its planned cycle fails the run.
+
+The runs are given in the following table, with the words each compared at
+seed 11. All run at F16_E4_D4_C1 with orbits of 40 crossings.
+
+============================= ===== ====================================================
+Run                           Words Case
+============================= ===== ====================================================
+parity_cycle_reset_f16        469   seven resets of 2 to 8 cycles, each while a scrub
+                                    crossing is between its cycle 0 and its cycle
+                                    T_SCORE. Before each, a load with an injected
+                                    level 0 row fails every crossing, a pass is
+                                    counted, the capture is made in orbit 1 and
+                                    PARITY_INJECT is armed, and the register to be
+                                    read must read nonzero (ARM set for
+                                    PARITY_INJECT, PERRb set for STATUS). SCRUB_STEP,
+                                    SCRUB_PASS, ERR_PARITY, PERR_INFO, PERR_ORBIT,
+                                    PARITY_INJECT or STATUS is then read in the first
+                                    cycle with ``rst_n`` high and must read 0
+parity_cycle_alternation_f16  333   a reset in a scrub crossing that left the
+                                    alternation bit at 1, then scrubbing from the
+                                    lock, a first load that is activated and a
+                                    second held in the shadow. Every scrub word takes
+                                    the active bank up to cycle t + 2 of the second
+                                    commit, and A, S, A, S from cycle t + 3 on
+parity_cycle_pass_f16         337   both banks valid, and two pass-ending scrub
+                                    crossings of each bank read at T_SCORE + 1, where
+                                    PASSb must equal its value in cycle 3 of the
+                                    crossing, and two at T_SCORE + 2, where it must
+                                    be one more
+parity_cycle_commit_f16       617   four reloads of the shadow after a pass of it,
+                                    with the trailer beat placed at cycle t. The
+                                    field of the loaded bank in SCRUB_STEP or
+                                    SCRUB_PASS must read its value before the commit
+                                    at t + 2 and 0 at t + 3. A swap after the second
+                                    reload makes both banks the target
+parity_cycle_load_f16         491   six injected loads with RUN clear, so the banks
+                                    alternate and each commit is activated.
+                                    PARITY_INJECT is read in the write cycle w of the
+                                    LOAD (ARM set) or in w + 1 (ARM clear, WORD and
+                                    LANES kept). STATUS is read at d + 1 (PERRb clear)
+                                    or d + 2 (PERRb set), where d is cycle T_SCORE of
+                                    the crossing of the activation cycle, the first
+                                    failure of the bank after its commit. PERRb was
+                                    set before the LOAD in the last four loads
+parity_cycle_spy_full_f16,    248,  a valid event in every crossing, a window of BX
+parity_cycle_spy_scores_f16   248   10 to 17, and spy frames of 20 lines on a ring of
+                                    4 in full and in scores mode. Each line of the
+                                    last ring is read back from memory. Its word beat
+                                    must equal the released word, and for a word with
+                                    STATUS SCRUB the trigger bits must be clear and
+                                    the feature beats zero. ERR_SHORT, ERR_LONG,
+                                    ERR_LATE and ERR_MISSING must read 0
+============================= ===== ====================================================
+
+Each run takes about a second. The seven runs passed at seed 11 and at seeds
+1 to 5.

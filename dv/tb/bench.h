@@ -816,6 +816,10 @@ class Bench {
   void add_cover_tests(std::map<std::string, void (Bench::*)()>& tests);
   void test_cover();
 
+  // parity registers at reset and at one-cycle edges (parity_cycle_tests.cpp)
+  void add_parity_cycle_tests(std::map<std::string, void (Bench::*)()>& tests);
+  void test_parity_cycle();
+
   // mixed scenarios (mix_tests.cpp)
   void add_mix_tests(std::map<std::string, void (Bench::*)()>& tests);
   void mix_begin();

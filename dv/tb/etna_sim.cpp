@@ -1931,6 +1931,7 @@ int Bench::run() {
   add_cover_tests(kTests);
   add_bank_tests(kTests);
   add_parity_tests(kTests);
+  add_parity_cycle_tests(kTests);
   auto test = kTests.find(options_.test);
   std::string outcome;
   try {

@@ -63,7 +63,7 @@ verilator --cc --exe --build -j "${SIM_JOBS:-4}" \
   -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
   --Mdir "$out" -o etna_sim \
   "${sources[@]}" \
-  dv/tb/etna_sim.cpp dv/tb/spy_tests.cpp dv/tb/play_tests.cpp dv/tb/mix_tests.cpp dv/tb/cover_tests.cpp dv/tb/bank_tests.cpp dv/tb/parity_tests.cpp dv/tb/axi_mem.cpp dv/tb/axil_master.cpp dv/tb/stream_driver.cpp \
+  dv/tb/etna_sim.cpp dv/tb/spy_tests.cpp dv/tb/play_tests.cpp dv/tb/mix_tests.cpp dv/tb/cover_tests.cpp dv/tb/bank_tests.cpp dv/tb/parity_tests.cpp dv/tb/parity_cycle_tests.cpp dv/tb/axi_mem.cpp dv/tb/axil_master.cpp dv/tb/stream_driver.cpp \
   dv/tb/checker.cpp dv/tb/model_image.cpp dv/model/etn_ref_model.cpp dv/model/etn_play_model.cpp dv/model/etn_spy_model.cpp
 
 if [[ $config == F64_E16_D6_C4 ]]; then
