@@ -826,6 +826,10 @@ class Bench {
   void add_parity_edge_tests(std::map<std::string, void (Bench::*)()>& tests);
   void test_parity_edge();
 
+  // parity registers at reset and at one-cycle edges (parity_cycle_tests.cpp)
+  void add_parity_cycle_tests(std::map<std::string, void (Bench::*)()>& tests);
+  void test_parity_cycle();
+
   // mixed scenarios (mix_tests.cpp)
   void add_mix_tests(std::map<std::string, void (Bench::*)()>& tests);
   void mix_begin();

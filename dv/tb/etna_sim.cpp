@@ -1933,6 +1933,7 @@ int Bench::run() {
   add_parity_tests(kTests);
   add_saturate_tests(kTests);
   add_parity_edge_tests(kTests);
+  add_parity_cycle_tests(kTests);
   auto test = kTests.find(options_.test);
   std::string outcome;
   try {
