@@ -1395,15 +1395,22 @@ void Bench::test_parity() {
       b.wait_swap();
       settle();
       check_windows(checked_from);
-      bool found = false;
-      for (const Record& r : records)
-        if (r.cycle0 == boundary) {
-          found = true;
-          if (!r.scrub) b.fail("parity_window: the BX 0 crossing of the swap is not a scrub crossing");
-          int a = b.model_.active_bank();
-          if (r.bank != a && r.bank != 1 - a) b.fail("parity_window: bank of the BX 0 crossing");
-        }
-      if (!found) b.fail("parity_window: no word of the swap boundary crossing");
+      // The alternation bit toggles in the last crossing before the boundary
+      // and A and S trade places at it, so the BX 0 crossing takes the same
+      // bank as that one. With the old banks it would take the other.
+      const Record* before = nullptr;
+      const Record* after = nullptr;
+      for (const Record& r : records) {
+        if (r.cycle0 + kPhases == boundary) before = &r;
+        if (r.cycle0 == boundary) after = &r;
+      }
+      auto shown_bank = [](const Record& r) { return r.have_word ? (r.word[kBankBit / 8] >> (kBankBit % 8)) & 1 : r.bank; };
+      if (!before || !after || !before->have_word || !after->have_word)
+        b.fail("parity_window: no words of the crossings around the swap boundary");
+      else {
+        if (!before->scrub || !after->scrub) b.fail("parity_window: a crossing around the swap boundary is not a scrub crossing");
+        if (shown_bank(*after) != shown_bank(*before)) b.fail("parity_window: bank of the BX 0 crossing of the swap");
+      }
 
       // reset in a crossing of the window, the scrub registers read in the
       // first cycle after it
