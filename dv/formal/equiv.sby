@@ -28,7 +28,7 @@ units = {
     "model_loader": "rtl/etn_crc32.sv",
     "regs": "rtl/etn_axil_sub.sv dv/formal/etn_ram_1r1w_words.sv",
 }
-output(f"read_slang --no-synthesis-define --top etn_equiv_{unit} {links} {units[unit]}"
+output(f"read_slang --no-synthesis-define -I dv/formal --top etn_equiv_{unit} {links} {units[unit]}"
        f" rtl/etn_{unit}.sv mutant/etn_{unit}_mutant.sv dv/formal/etn_equiv_{unit}.sv")
 --pycode-end--
 prep
