@@ -484,7 +484,8 @@ was shown with a failing case, and the plan was changed as stated.
      - Top-level runs ``parity_flip``, ``parity_flip_f16``,
        ``parity_flip_f32`` and ``parity_flip_d8`` (every word walked through
        the tables in the testbench, PERR and trigger bits per class),
-       decision and score reduction checkers.
+       engine checker (failure of each slot against the XOR of the node RAM
+       read data of its bank), decision and score reduction checkers.
    * - P-4
      - medium
      - A bank loaded into the shadow with a swap an hour ahead took an upset

@@ -544,16 +544,24 @@ path_f16_d4 run as a bounded check to 52 steps fails ``f_scrub_node`` at level
 
 The concurrent forms run in simulation are ``a_inject_take``,
 ``a_node_field`` and ``a_node_parity`` in etn_model_loader_sva and
-``a_fail_with_slot`` in etn_engine_sva for the parity proof, and
+``a_fail_from_words`` in etn_engine_sva for the parity proof, and
 ``a_force_first`` and ``a_force_held`` in etn_bin_bank_sva with
 ``a_scrub_row`` and ``a_scrub_leaf`` in etn_engine_sva for the scrub path
 proof. No bound checker asserts that a table returns the word written into
 it, which the proof takes from its own tables.
 
+``a_fail_from_words`` computes the expected fail bit of each slot as the OR
+over the levels of the XOR of the node RAM read data of the slot's bank. The
+bank is picked by the bank bit of the level stage from the bin banks, not by
+the level's own bank select, and the level's parity tree and fail registers
+are not used. The checker still shares the RAM read itself with the design,
+that is its address and enable, and at the levels whose two banks sit in one
+macro (levels 0 to 2) the read data is the compared word itself.
+
 The proofs leave these cases open:
 
 * A slot that reads two rows of odd parity, because every row but the watched
-  one is even. ``a_fail_with_slot`` checks the OR over the levels in
+  one is even. ``a_fail_from_words`` checks the OR over the levels in
   simulation.
 * A trace to a written watched row. Its first write follows the cut rows (257
   words at FEATURES 16), beyond any cover depth, so the clean and injected

@@ -121,14 +121,38 @@ module etn_engine_sva
   // ---------------------------------------------------------------------------
   // Parity failures
   // ---------------------------------------------------------------------------
-  // Odd words read by each level, shifted to the leaf register of their slot,
+  // The expected failure is the XOR of the RAM read data of the slot's bank,
+  // picked by the bank bit of the level stage. The level's own bank select,
+  // parity tree and fail registers are not used. A level with both banks in
+  // one macro has no select, so there the read data is the compared word.
+  logic [DEPTH-1:0] word_odd;
+
+  for (genvar l = 0; l < DEPTH; l++) begin : g_word
+    localparam int Level = l;
+
+    logic [MODEL_BANKS-1:0][NODE_RAM_W-1:0] bank_word;
+
+    if (node_in_regfile(l)) begin : g_one_ram
+      assign bank_word = {MODEL_BANKS{g_level[Level].u_level.g_regfile.u_nodes.rdata}};
+    end else begin : g_bank_rams
+      for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_bank
+        if ((SLOTS << l) <= REGFILE_WORDS) begin : g_regfile
+          assign bank_word[b] = g_level[Level].u_level.g_banks.g_bank[b].g_regfile.u_nodes.rdata;
+        end else begin : g_ram
+          assign bank_word[b] = g_level[Level].u_level.g_banks.g_bank[b].g_ram.u_nodes.rdata;
+        end
+      end
+    end
+
+    assign word_odd[l] = level_valid[l] && ^bank_word[level_model_bank[l]];
+  end
+
+  // Odd words of each level, shifted to the leaf register of their slot,
   // which follows the level l compare by DEPTH + 1 - l cycles
   logic [DEPTH-1:0][DEPTH+1:0] odd_line;
 
   for (genvar l = 0; l < DEPTH; l++) begin : g_odd
-    localparam int Level = l;
-
-    assign odd_line[l][0] = ^g_level[Level].u_level.node;
+    assign odd_line[l][0] = word_odd[l];
 
     always_ff @(posedge clk) begin
       for (int d = 1; d <= DEPTH + 1; d++) odd_line[l][d] <= odd_line[l][d-1];
@@ -142,8 +166,9 @@ module etn_engine_sva
     for (int l = 0; l < DEPTH; l++) slot_odd = slot_odd | odd_line[l][DEPTH+1-l];
   end
 
-  a_fail_with_slot :
-  assert property (leaf_valid |-> fail == slot_odd);
+  a_fail_from_words :
+  assert property (leaf_valid |-> fail == slot_odd)
+  else $error("engine fail %0b, node words of the slot give %0b", fail, slot_odd);
 
 endmodule : etn_engine_sva
 

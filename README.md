@@ -164,7 +164,7 @@ again, the first item below. Each row gives an open item and its reason.
 | No layout has been made of the units that parity scrubbing changed (the event input, binning, the bin banks, the engine, score reduction, the decision, the latency sequencer, the model loader and the registers), and `make gate-units` has not been run on them, so this version is not release 1.2. | The parity RTL was finished in this version. Layouts of four of these units were started on it and stopped in detailed routing, to leave the machine to the CI run. |
 | One engine with the parity checks, synthesized alone, grew by 129 cells against the plan's budget of about 120. | The check is an XOR tree with a one-bit registered result and the scrub control is shared, as planned. In the whole build (`make synth`) the engines grew by 88 cells each. |
 | The parity proof assumes even parity in every node row but the one it watches, and the scrub path proof checks one engine with no table writes, both at FEATURES 16 and DEPTH 4 and 5 only. | The proofs close by k-induction at that size. The drain rule that keeps writes away from a bank in use is proved by the bank proof. |
-| The bound checker of the fail bit takes the XOR of the design's own selected word, so it checks that a failure travels with its slot, not the XOR itself. | The top-level runs and the engine unit testbench check the values end to end. |
+| The bound checker of the fail bit (`a_fail_from_words`) takes each node word from the RAM read data of the slot's bank, picked by the bank bit of the level stage, and XORs it itself, so it still shares the RAM read with the design, that is its address and enable. At levels 0 to 2, whose two banks sit in one macro, that read data is the compared word itself. | The checker cannot read a table by an address of its own at its bind point. The scrub path proof checks the addresses of scrub crossings, and the top-level runs and the engine unit testbench check the values end to end. |
 | The active bank is flipped only before the lock or through PARITY_INJECT, never under traffic. | A flip is made only while no crossing of its bank is in flight, so that the cycle of the read does not decide the outcome, and the active bank always has crossings in flight. |
 | The saturation of ERR_PARITY at 65,535 is not reached in `make test`. | No run has that many failing crossings since its last clear. |
 | The two cover points of a LOAD meeting a scrub crossing of the shadow count a LOAD that then waits, not that the crossing took the shadow. | The cover module sees the bank control, not the crossing's bank. parity_shadow_f16 checks the outcome. |
