@@ -493,7 +493,9 @@ was shown with a failing case, and the plan was changed as stated.
      - While the shadow is valid and no load runs, scrub crossings
        alternate between the active and the shadow bank (section 13.4).
      - Top-level run ``parity_shadow_f16`` (flips in a shadow with a swap
-       pending 1,000 orbits ahead, found by scrub crossings of the shadow).
+       pending 1,000 orbits ahead, found by scrub crossings of the shadow),
+       cover points ``meet_load_scrub_cycle0`` and ``meet_load_scrub_flight``
+       (a LOAD into the shadow meeting a scrub crossing that took it).
    * - P-5
      - medium
      - A swap in the middle of a pass read steps 0 to 19 of one bank and 20

@@ -757,10 +757,11 @@ parity_pass              etn_parity_cover      scrub pass counted
 parity_inject_take       etn_parity_cover      LOAD takes PARITY_INJECT with ARM set
 meet_scrub_write_cycle0  etn_parity_cover      SCRUB changed by a write in cycle 0 of a
                                                crossing
-meet_load_scrub_cycle0   etn_parity_cover      LOAD in cycle 0 of a scrub crossing, and the
-                                               load then waits
-meet_load_scrub_flight   etn_parity_cover      LOAD accepted while a scrub crossing is in
-                                               flight, and the load then waits
+meet_load_scrub_cycle0   etn_parity_cover      LOAD started in cycle 0 of a scrub crossing
+                                               whose label names the LOAD's target bank
+meet_load_scrub_flight   etn_parity_cover      LOAD started after cycle 0 and up to cycle
+                                               T_SCORE of a scrub crossing whose label
+                                               names the LOAD's target bank
 meet_swap_scrub          etn_parity_cover      swap in cycle 0 of a scrub crossing
 meet_activation_scrub    etn_parity_cover      activation in cycle 0 of a scrub crossing
 meet_swap_bx0_wrap       etn_parity_cover      swap at BX 0 with a scrub crossing there, in a
@@ -777,6 +778,14 @@ meet_reset_window        etn_parity_cover      reset in a crossing of the window
 
 The reset points start in the last cycle before reset, so the power-on reset,
 which the testbench holds from its first cycle, matches none of them.
+
+The two points of a LOAD meeting a scrub crossing take the crossing's scrub
+flag and bank from its label on the way to the decision, which arrives in
+cycle 11 of the crossing, so the LOAD is delayed by 11 cycles before the
+compare. A LOAD counts as started when the loader leaves idle for a wait or a
+read, so a LOAD that is ignored, refused or drained at once is not counted,
+and its target bank is the commit bank of the loader in the cycle after the
+write.
 
 7.4 Runs for holes
 ------------------

@@ -4,15 +4,25 @@
 
 module etn_parity_cover
   import etn_pkg::*;
-(
+#(
+    parameter int ENGINES = DEF_ENGINES,
+    parameter int DEPTH   = DEF_DEPTH
+) (
     input logic clk,
     input logic rst_n,
 
     // timebase and source
     input logic               locked,
     input logic [PHASE_W-1:0] phase,
+    input logic [  TAG_W-1:0] xseq,
     input logic [   BX_W-1:0] bx,
     input logic               play_src,
+
+    // crossing labels at the decision
+    input logic             label_valid,
+    input logic [TAG_W-1:0] label_tag,
+    input logic             label_scrub,
+    input logic             label_bank,
 
     // scrub registers and step counts
     input logic                scrub_en,
@@ -23,7 +33,8 @@ module etn_parity_cover
     // loads, banks and injection
     input logic load_req,
     input logic load_busy,
-    input logic waiting,
+    input logic load_drain,
+    input logic load_bank,
     input logic swapped,
     input logic activating,
     input logic inject_arm,
@@ -42,7 +53,9 @@ module etn_parity_cover
 );
 
   localparam logic [CSR_ADDR_W-1:0] IrqOffset = CSR_ADDR_W'('h0A0);
-  localparam int FlightMax = 40;  // cycles, below T_SCORE at every build
+  localparam int LabelCycle = 11;
+  localparam int ScoreCycle = t_score(DEPTH, ENGINES);
+  localparam int AgeW = $clog2(ScoreCycle + 2);
 
   // ===========================================================================
   // Window and step of the crossing
@@ -110,6 +123,77 @@ module etn_parity_cover
   end
 
   // ===========================================================================
+  // LOAD against the scrub crossings in flight
+  // ===========================================================================
+  // The label of a crossing reaches the decision in its cycle 11, so every
+  // LOAD that starts is delayed by 11 cycles and compared there with the
+  // labels. A LOAD starts when the loader leaves idle for a wait or a read,
+  // which shows one cycle after its write, together with its target bank.
+  logic                              accept_q;
+  logic                              accept_cycle0_q;
+  logic [      TAG_W-1:0]            accept_tag_q;
+  logic                              load_start;
+
+  logic [ LabelCycle-1:1]            start_line;
+  logic [ LabelCycle-1:1]            cycle0_line;
+  logic [ LabelCycle-1:1]            bank_line;
+  logic [ LabelCycle-1:1][TAG_W-1:0] tag_line;
+
+  logic                              late_start;
+  logic                              late_cycle0;
+  logic                              late_bank;
+  logic [      TAG_W-1:0]            late_tag;
+  logic [MODEL_BANKS-1:0][ AgeW-1:0] flight_age;
+  logic                              label_meets;
+  logic                              flight_meets;
+
+  assign load_start = accept_q && load_busy && !load_drain;
+
+  always_ff @(posedge clk) begin
+    accept_q        <= rst_n && load_req && !load_busy;
+    accept_cycle0_q <= cycle0;
+    accept_tag_q    <= xseq;
+  end
+
+  // Delay line, stage d holding the LOAD written d + 1 cycles ago
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_line <= '0;
+    end else begin
+      start_line <= {start_line[LabelCycle-2:1], load_start};
+    end
+    cycle0_line <= {cycle0_line[LabelCycle-2:1], accept_cycle0_q};
+    bank_line   <= {bank_line[LabelCycle-2:1], load_bank};
+    tag_line    <= {tag_line[LabelCycle-2:1], accept_tag_q};
+  end
+
+  assign late_start  = start_line[LabelCycle-1];
+  assign late_cycle0 = cycle0_line[LabelCycle-1];
+  assign late_bank   = bank_line[LabelCycle-1];
+  assign late_tag    = tag_line[LabelCycle-1];
+
+  // Cycles from cycle 0 of the last scrub crossing of each bank whose label
+  // has been seen, counted on the delayed time of the LOAD, and 0 once that
+  // crossing is past its cycle T_SCORE
+  for (genvar b = 0; b < MODEL_BANKS; b++) begin : g_flight
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        flight_age[b] <= '0;
+      end else if (label_valid && label_scrub && label_bank == 1'(b)) begin
+        flight_age[b] <= AgeW'(1);
+      end else if (flight_age[b] == AgeW'(ScoreCycle)) begin
+        flight_age[b] <= '0;
+      end else if (flight_age[b] != '0) begin
+        flight_age[b] <= flight_age[b] + 1'b1;
+      end
+    end
+  end
+
+  assign label_meets = late_start && label_valid && label_tag == late_tag && label_scrub &&
+      label_bank == late_bank;
+  assign flight_meets = late_start && flight_age[late_bank] != '0;
+
+  // ===========================================================================
   // Failures, passes and injection
   // ===========================================================================
   parity_event_failure :
@@ -127,11 +211,9 @@ module etn_parity_cover
   meet_scrub_write_cycle0 :
   cover property (@(posedge clk) disable iff (!rst_n) locked && phase == PHASE_W'(1) && scrub_changed);
   meet_load_scrub_cycle0 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      (cycle0 && load_req && !load_busy) ##1 step_moved ##[0:2] waiting);
+  cover property (@(posedge clk) disable iff (!rst_n) late_cycle0 && label_meets);
   meet_load_scrub_flight :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      step_moved ##[1:FlightMax] (load_req && !load_busy) ##[1:2] waiting);
+  cover property (@(posedge clk) disable iff (!rst_n) flight_meets);
   meet_swap_scrub :
   cover property (@(posedge clk) disable iff (!rst_n) swapped && step_moved);
   meet_activation_scrub :
@@ -152,20 +234,29 @@ module etn_parity_cover
 
 endmodule : etn_parity_cover
 
-bind etn_top etn_parity_cover u_etn_parity_cover (
+bind etn_top etn_parity_cover #(
+    .ENGINES(ENGINES),
+    .DEPTH  (DEPTH)
+) u_etn_parity_cover (
     .clk        (clk),
     .rst_n      (rst_n),
     .locked     (csr.locked),
     .phase      (timebase.phase),
+    .xseq       (timebase.xseq),
     .bx         (csr.bx),
     .play_src   (csr.play_src),
+    .label_valid(xing_meta.valid),
+    .label_tag  (xing_meta.tag),
+    .label_scrub(xing_meta.meta.scrub),
+    .label_bank (xing_meta.meta.model_bank),
     .scrub_en   (csr.scrub_en),
     .scrub_first(csr.scrub_first),
     .scrub_last (csr.scrub_last),
     .scrub_step (csr.scrub_step),
     .load_req   (csr.load_req),
     .load_busy  (csr.load_busy),
-    .waiting    (model_bank.load_wait),
+    .load_drain (csr.load_drain),
+    .load_bank  (model_bank.commit_bank),
     .swapped    (model_bank.swap_done),
     .activating (model_bank.activating),
     .inject_arm (csr.inject_arm),
