@@ -544,16 +544,24 @@ path_f16_d4 run as a bounded check to 52 steps fails ``f_scrub_node`` at level
 
 The concurrent forms run in simulation are ``a_inject_take``,
 ``a_node_field`` and ``a_node_parity`` in etn_model_loader_sva and
-``a_fail_with_slot`` in etn_engine_sva for the parity proof, and
+``a_fail_from_words`` in etn_engine_sva for the parity proof, and
 ``a_force_first`` and ``a_force_held`` in etn_bin_bank_sva with
 ``a_scrub_row`` and ``a_scrub_leaf`` in etn_engine_sva for the scrub path
 proof. No bound checker asserts that a table returns the word written into
 it, which the proof takes from its own tables.
 
+``a_fail_from_words`` computes the expected fail bit of each slot as the OR
+over the levels of the XOR of the node RAM read data of the slot's bank. The
+bank is picked by the bank bit of the level stage from the bin banks, not by
+the level's own bank select, and the level's parity tree and fail registers
+are not used. The checker still shares the RAM read itself with the design,
+that is its address and enable, and at the levels whose two banks sit in one
+macro (levels 0 to 2) the read data is the compared word itself.
+
 The proofs leave these cases open:
 
 * A slot that reads two rows of odd parity, because every row but the watched
-  one is even. ``a_fail_with_slot`` checks the OR over the levels in
+  one is even. ``a_fail_from_words`` checks the OR over the levels in
   simulation.
 * A trace to a written watched row. Its first write follows the cut rows (257
   words at FEATURES 16), beyond any cover depth, so the clean and injected
@@ -749,10 +757,11 @@ parity_pass              etn_parity_cover      scrub pass counted
 parity_inject_take       etn_parity_cover      LOAD takes PARITY_INJECT with ARM set
 meet_scrub_write_cycle0  etn_parity_cover      SCRUB changed by a write in cycle 0 of a
                                                crossing
-meet_load_scrub_cycle0   etn_parity_cover      LOAD in cycle 0 of a scrub crossing, and the
-                                               load then waits
-meet_load_scrub_flight   etn_parity_cover      LOAD accepted while a scrub crossing is in
-                                               flight, and the load then waits
+meet_load_scrub_cycle0   etn_parity_cover      LOAD started in cycle 0 of a scrub crossing
+                                               whose label names the LOAD's target bank
+meet_load_scrub_flight   etn_parity_cover      LOAD started after cycle 0 and up to cycle
+                                               T_SCORE of a scrub crossing whose label
+                                               names the LOAD's target bank
 meet_swap_scrub          etn_parity_cover      swap in cycle 0 of a scrub crossing
 meet_activation_scrub    etn_parity_cover      activation in cycle 0 of a scrub crossing
 meet_swap_bx0_wrap       etn_parity_cover      swap at BX 0 with a scrub crossing there, in a
@@ -769,6 +778,14 @@ meet_reset_window        etn_parity_cover      reset in a crossing of the window
 
 The reset points start in the last cycle before reset, so the power-on reset,
 which the testbench holds from its first cycle, matches none of them.
+
+The two points of a LOAD meeting a scrub crossing take the crossing's scrub
+flag and bank from its label on the way to the decision, which arrives in
+cycle 11 of the crossing, so the LOAD is delayed by 11 cycles before the
+compare. A LOAD counts as started when the loader leaves idle for a wait or a
+read, so a LOAD that is ignored, refused or drained at once is not counted,
+and its target bank is the commit bank of the loader in the cycle after the
+write.
 
 7.4 Runs for holes
 ------------------

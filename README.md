@@ -164,10 +164,9 @@ again, the first item below. Each row gives an open item and its reason.
 | No layout has been made of the units that parity scrubbing changed (the event input, binning, the bin banks, the engine, score reduction, the decision, the latency sequencer, the model loader and the registers), and `make gate-units` has not been run on them, so this version is not release 1.2. | The parity RTL was finished in this version. Layouts of four of these units were started on it and stopped in detailed routing, to leave the machine to the CI run. |
 | One engine with the parity checks, synthesized alone, grew by 129 cells against the plan's budget of about 120. | The check is an XOR tree with a one-bit registered result and the scrub control is shared, as planned. In the whole build (`make synth`) the engines grew by 88 cells each. |
 | The parity proof assumes even parity in every node row but the one it watches, and the scrub path proof checks one engine with no table writes, both at FEATURES 16 and DEPTH 4 and 5 only. | The proofs close by k-induction at that size. The drain rule that keeps writes away from a bank in use is proved by the bank proof. |
-| The bound checker of the fail bit takes the XOR of the design's own selected word, so it checks that a failure travels with its slot, not the XOR itself. | The top-level runs and the engine unit testbench check the values end to end. |
+| The bound checker of the fail bit (`a_fail_from_words`) takes each node word from the RAM read data of the slot's bank, picked by the bank bit of the level stage, and XORs it itself, so it still shares the RAM read with the design, that is its address and enable. At levels 0 to 2, whose two banks sit in one macro, that read data is the compared word itself. | The checker cannot read a table by an address of its own at its bind point. The scrub path proof checks the addresses of scrub crossings, and the top-level runs and the engine unit testbench check the values end to end. |
 | Under traffic (parity_live), a crossing in flight at a flip or restore of a node of its bank is accepted with or without the change in the class that the node decides, so which of the two the design gives is not checked. | The specification gives the cycles in which a crossing reads its bank, 11 to T_SCORE, and not the cycle in which each level reads its node. Every other class and word is compared exactly, and ERR_PARITY, the capture and the PERR bits of STATUS and IRQ_STATUS must follow the PERR that each word shows. |
 | ERR_PARITY is driven past 65,535 in one run only, saturate_f16 at F16_E4_D4_C1. It is read on its way up, at 65,535 and held there for at least 1,000 more failing crossings, then cleared in the cycle after an increment while saturated and in the cycle after that, and read again as it restarts. | A run needs 65,536 failing crossings after its last clear, so it is not repeated at the other builds. |
-| The two cover points of a LOAD meeting a scrub crossing of the shadow count a LOAD that then waits, not that the crossing took the shadow. | The cover module sees the bank control, not the crossing's bank. parity_shadow_f16 checks the outcome. |
 | The m01 proof takes about 2,600 s on a loaded machine, above the 1,800 s that `make formal` gives it when it is named there. | `make mutants` gives it 5,400 s, and it passes there. |
 | CI has not been run on 2 cores, and at 189 CPU-minutes it needs at least 95 minutes there, against the limit of 120. | On 2 cores formal still runs four proofs at once beside test and mutants. The m01 proof alone takes about 29 minutes of one core, and the longest spy-frame proofs (up to about 1,400 CPU-s together) may come near the per-proof, per-build and per-run limits of 2,700 s, which were set on 8 cores. |
 | The loader bound beside playback is checked loosely for loader reads that carry cut rows, and exactly for the reads after them. | The check counts a playback read only in cycles in which a loader read may go, and the specification does not give the phase of the lanes' cut reads, so the room of the cut queue is taken at its slowest. |
