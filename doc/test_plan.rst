@@ -268,7 +268,9 @@ all_at_once         playback at 400 ns, spy, a second load, backpressure on
                     every channel and register traffic, 20,000 crossings, no
                     playmiss, load time printed
 long_random         random event errors, marker faults, loads, aborts, spy
-                    and playback changes and resets on a fixed seed
+                    and playback changes and resets, 20,000 crossings and on
+                    to at most 60,000 until each of the seven kinds has
+                    occurred, failing if one has not
 =================== ==========================================================
 
 The memory model of the testbench takes a ready policy for each write channel

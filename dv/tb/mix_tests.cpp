@@ -378,9 +378,13 @@ void Bench::test_long_random() {
   };
   start();
 
+  // At F64_E16_D6_C4 a run has few actions, because a load takes thousands
+  // of cycles, so it goes on past its length until every kind has occurred,
+  // or three times that length
+  auto all_done = [&] { return std::all_of(done.begin(), done.end(), [](uint64_t n) { return n > 0; }); };
   bool second = false;
   etn::SpyRegs regs;
-  while (earlier + crossing() < total) {
+  while (earlier + crossing() < total || (!all_done() && earlier + crossing() < 3 * total)) {
     mix_run(crossing() + 50 + static_cast<int64_t>(rng_() % 400));
     mix_until([&] { return axil_.idle(); }, 20, "register access");
     uint32_t ctrl = rw_[ETN_CTRL] & kCtrlRw;
