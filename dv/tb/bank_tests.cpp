@@ -26,16 +26,6 @@ constexpr uint32_t kSpyStat       = 0x4F000000u;
 constexpr int64_t  kReleaseCrossings = 10;  // a word leaves 9 crossings after its own
 constexpr uint64_t kPollSpread  = 40;   // cycles between reads in a random wait, at most
 
-// Trigger word fields
-constexpr int kScoreLsb  = 0;
-constexpr int kClassLsb  = 72;
-constexpr int kTrigLsb   = 76;
-constexpr int kStatusLsb = 108;
-constexpr int kPlayBit   = 111;
-constexpr int kRunBit    = 112;
-constexpr int kModelBit  = 113;
-constexpr int kBankBit   = 115;
-
 // STATUS fields of the banks and of the load
 constexpr uint32_t kCauseField   = 0xFu << 4;
 constexpr uint32_t kSwapField    = 0xFu << 16;
@@ -261,14 +251,6 @@ void Bench::test_bank() {
       return static_cast<int>(images.size() - 1);
     }
 
-    LoadSpec spec_of(const std::vector<uint8_t>& image, uint32_t base, const std::string& label) const {
-      LoadSpec spec = b.good_load();
-      spec.image = image;
-      spec.base = base;
-      spec.label = label;
-      return spec;
-    }
-
     std::vector<uint8_t> extra_image(uint64_t salt) { return b.make_image("gen:random", b.options_.seed * 131 + salt); }
 
     // ---------------------------------------------------------------------------
@@ -468,39 +450,11 @@ void Bench::test_bank() {
     // begin_load up to, and not including, the LOAD write, so that the write
     // can be placed at an exact cycle
     void stage_load(const LoadSpec& spec) {
-      prepare_load(spec);
+      b.prepare_load(spec);
       b.write(ETN_IRQ_STATUS, kIrqLoad);
       b.write(ETN_IRQ_ENABLE, ETN_IRQ_LOAD_DONE);
       b.tick();
-      uint32_t length = spec.length ? spec.length : static_cast<uint32_t>(spec.image.size());
-      b.write(ETN_MODEL_BASE, spec.base);
-      b.write(ETN_MODEL_LEN, length);
-      b.write(ETN_MODEL_LINE, spec.line);
-      b.write(ETN_MODEL_STRIDE, spec.stride);
-    }
-
-    // image in memory and the expected outcome, with no register access
-    void prepare_load(const LoadSpec& spec) {
-      b.pending_ = spec;
-      uint32_t length = spec.length ? spec.length : static_cast<uint32_t>(spec.image.size());
-      uint32_t lines = (length + spec.line - 1) / spec.line;
-      if (spec.stride > spec.line) b.mem_.fill(spec.base, static_cast<size_t>(lines) * spec.stride, kPoison);
-      for (uint32_t m = 0; m * spec.line < spec.image.size(); ++m) {
-        size_t start = static_cast<size_t>(m) * spec.line;
-        size_t size = std::min<size_t>(spec.line, spec.image.size() - start);
-        b.mem_.write_bytes(spec.base + m * spec.stride, &spec.image[start], size);
-      }
-      b.mem_.set_lines(spec.base, length, spec.line, spec.stride);
-      b.mem_.watch(trailer_addr(spec));
-      b.mem_.clear_stats();
-      b.mem_.clear_inject();
-      b.pending_bytes_ = b.gathered(spec);
-      etn::RefModel scratch(b.params_);
-      etn::LoadRegs regs{spec.base, length, spec.line, spec.stride};
-      b.expected_cause_ = scratch.load_image(b.pending_bytes_, regs);
-      b.model_.load_image(b.pending_bytes_, regs);
-      if (spec.forced_cause >= 0) b.expected_cause_ = spec.forced_cause;
-      b.expect_commit_ = b.expected_cause_ == ETN_CAUSE_OK;
+      b.write_model_regs(spec);
     }
 
     // A good load of the shadow through the testbench's own load sequence
@@ -748,9 +702,9 @@ void Bench::test_bank() {
 
         // a new model in the shadow before the next swap, on the reduced builds
         if (reduced && i + 1 < swaps && i % 2 == 1) {
-          LoadSpec spec = spec_of(reloads[static_cast<size_t>(i / 2) % reloads.size()],
-                                  i % 4 == 1 ? kThirdBase : kFourthBase, "reload of the shadow after swap " +
-                                  std::to_string(i));
+          LoadSpec spec = b.spec_of(reloads[static_cast<size_t>(i / 2) % reloads.size()],
+                                    i % 4 == 1 ? kThirdBase : kFourthBase, "reload of the shadow after swap " +
+                                    std::to_string(i));
           load_shadow(spec);
         }
       }
@@ -777,7 +731,7 @@ void Bench::test_bank() {
       b.mem_.set_write_latency(kSpyLatency);
       b.mem_.set_write_backpressure(0, 0, 0);
       b.write(ETN_ORBIT_LEN, kBankOrbit);
-      load_shadow(spec_of(first, kImageBase, "first model"));
+      load_shadow(b.spec_of(first, kImageBase, "first model"));
       set_run(true);
       start_stream();
       etn::SpyRegs regs;
@@ -792,7 +746,7 @@ void Bench::test_bank() {
       run_to(b.crossing() + 20);
 
       int64_t from = b.crossing() + 1;
-      load_shadow(spec_of(second, kSecondBase, "shadow load at full rate"));
+      load_shadow(b.spec_of(second, kSecondBase, "shadow load at full rate"));
       int64_t to = b.crossing();
       uint64_t load_time = b.commit_cycle_ - b.load_cycle_;
       run_to(to + 20);
@@ -852,7 +806,7 @@ void Bench::test_bank() {
         int64_t n = static_cast<int64_t>(orbit) * kBankOrbit;
         uint64_t due = request_swap(orbit, orbit);
         bool aborted = round == 3;
-        LoadSpec spec = spec_of(next[static_cast<size_t>(round)], round % 2 ? kThirdBase : kFourthBase, label);
+        LoadSpec spec = b.spec_of(next[static_cast<size_t>(round)], round % 2 ? kThirdBase : kFourthBase, label);
         if (aborted) spec.forced_cause = ETN_CAUSE_ABORT;
         stage_load(spec);
         int image = image_id(spec.image);
@@ -1017,7 +971,7 @@ void Bench::test_bank() {
         std::string label = "reload with RUN clear, round " + std::to_string(round);
         run_to(b.crossing() + 8);
         set_run(false);
-        LoadSpec spec = spec_of(next[static_cast<size_t>(round)], round % 2 ? kThirdBase : kFourthBase, label);
+        LoadSpec spec = b.spec_of(next[static_cast<size_t>(round)], round % 2 ? kThirdBase : kFourthBase, label);
         int image = image_id(spec.image);
         int target = 1 - active;
         b.begin_load(spec);
@@ -1154,7 +1108,7 @@ void Bench::test_bank() {
       run_to(static_cast<int64_t>(orbit_now() + 1) * kBankOrbit + 2);
       expect_status(bank_bits(), kBankFields, "far swap still pending after a boundary");
       {
-        LoadSpec refused = spec_of(extra_image(7), kThirdBase, "LOAD while a swap is pending");
+        LoadSpec refused = b.spec_of(extra_image(7), kThirdBase, "LOAD while a swap is pending");
         refused.forced_cause = ETN_CAUSE_SWAP;
         stage_load(refused);
         uint64_t w = cycle_after(kPlanLead);
@@ -1220,7 +1174,7 @@ void Bench::test_bank() {
       // a commit waiting for its activation: ACTIVATING up to a, taken after it
       {
         set_run(false);
-        LoadSpec spec = spec_of(extra_image(8), kFourthBase, "load with RUN clear");
+        LoadSpec spec = b.spec_of(extra_image(8), kFourthBase, "load with RUN clear");
         int image = image_id(spec.image);
         int target = 1 - active;
         b.begin_load(spec);
@@ -1321,7 +1275,7 @@ void Bench::test_bank() {
       for (int item = 0; item < 5; ++item) {
         std::string what = names[item];
         if (item == 4) {
-          LoadSpec refused = spec_of(extra_image(9), kThirdBase, what);
+          LoadSpec refused = b.spec_of(extra_image(9), kThirdBase, what);
           refused.forced_cause = ETN_CAUSE_SWAP;
           stage_load(refused);
         }
@@ -1375,7 +1329,7 @@ void Bench::test_bank() {
       {
         std::string what = "activation in a boundary cycle";
         set_run(false);
-        LoadSpec spec = spec_of(extra_image(10), kThirdBase, what);
+        LoadSpec spec = b.spec_of(extra_image(10), kThirdBase, what);
         int image = image_id(spec.image);
         int target = 1 - active;
         b.begin_load(spec);
@@ -1409,7 +1363,7 @@ void Bench::test_bank() {
         bool run_before = variant == 1;
         std::string what = std::string("RUN ") + (run_before ? "cleared" : "set") + " in the commit cycle";
         set_run(run_before);
-        LoadSpec spec = spec_of(extra_image(12 + static_cast<uint64_t>(variant)), kFourthBase, what);
+        LoadSpec spec = b.spec_of(extra_image(12 + static_cast<uint64_t>(variant)), kFourthBase, what);
         int image = image_id(spec.image);
         int target = 1 - active;
         b.begin_load(spec);
@@ -1436,7 +1390,7 @@ void Bench::test_bank() {
       for (int instance = 0; instance < 2; ++instance) {
         std::string what = std::string("LOAD ") + (instance ? "in the activation cycle" : "at t + 3");
         set_run(false);
-        LoadSpec spec = spec_of(extra_image(14 + static_cast<uint64_t>(instance)), kThirdBase, what);
+        LoadSpec spec = b.spec_of(extra_image(14 + static_cast<uint64_t>(instance)), kThirdBase, what);
         int image = image_id(spec.image);
         int old = active;
         int first_target = 1 - active;
@@ -1745,7 +1699,7 @@ void Bench::test_bank() {
                            std::to_string(pass);
         change_cause(ETN_SWAP_ACTIVATING, what);
         uint32_t base = item % 2 ? kThirdBase : kFourthBase;
-        LoadSpec spec = spec_of(extra_image(40 + static_cast<uint64_t>(item)), base, what);
+        LoadSpec spec = b.spec_of(extra_image(40 + static_cast<uint64_t>(item)), base, what);
         int image = image_id(spec.image);
         int old = active;
         int target = 1 - active;
@@ -1785,7 +1739,7 @@ void Bench::test_bank() {
         int64_t n = static_cast<int64_t>(orbit) * kBankOrbit;
         uint64_t due = request_swap(orbit, orbit);
         uint32_t base = pass % 2 ? kThirdBase : kFourthBase;
-        LoadSpec spec = spec_of(extra_image(50 + static_cast<uint64_t>(pass)), base, what);
+        LoadSpec spec = b.spec_of(extra_image(50 + static_cast<uint64_t>(pass)), base, what);
         stage_load(spec);
         int image = image_id(spec.image);
         clear_swap_irq();
@@ -1958,7 +1912,7 @@ void Bench::test_bank() {
       LoadSpec spec = b.good_load();
       spec.label = "LOAD soon after the reset";
       int image = image_id(spec.image);
-      prepare_load(spec);
+      b.prepare_load(spec);
       const std::pair<uint32_t, uint32_t> settings[] = {{ETN_MODEL_BASE, spec.base},
                                                         {ETN_MODEL_LEN, static_cast<uint32_t>(spec.image.size())}};
       for (const auto& setting : settings) {
@@ -2265,9 +2219,9 @@ void Bench::test_bank() {
     // that is to run is held, so that its commit can be placed.
     LoadSpec arm(bool refused, const std::string& label) {
       const uint32_t bases[] = {kImageBase, kSecondBase, kThirdBase, kFourthBase};
-      LoadSpec spec = spec_of(pool[b.pick(pool.size())], bases[base_turn++ % 4], label);
+      LoadSpec spec = b.spec_of(pool[b.pick(pool.size())], bases[base_turn++ % 4], label);
       if (refused) spec.forced_cause = ETN_CAUSE_SWAP;
-      prepare_load(spec);
+      b.prepare_load(spec);
       armed_image = image_id(spec.image);
       if (!refused) b.mem_.hold_beat(trailer_addr(spec));
       return spec;
@@ -2373,7 +2327,7 @@ void Bench::test_bank() {
       LoadSpec next;
       if (option == kLoadBefore) {
         const uint32_t bases[] = {kImageBase, kSecondBase, kThirdBase, kFourthBase};
-        next = spec_of(pool[b.pick(pool.size())], bases[base_turn++ % 4], "LOAD before an activation");
+        next = b.spec_of(pool[b.pick(pool.size())], bases[base_turn++ % 4], "LOAD before an activation");
         write_load_regs(next);
       }
 
@@ -2427,7 +2381,7 @@ void Bench::test_bank() {
         each_cycle = [&] {
           if (b.cycle_ != t + 3) return;
           check_trailer(t, spec.label);
-          prepare_load(next);
+          b.prepare_load(next);
           armed_image = image_id(next.image);
           b.mem_.hold_beat(trailer_addr(next));
         };
@@ -2718,10 +2672,7 @@ void Bench::test_bank() {
     // Run
     // ---------------------------------------------------------------------------
     void test_random() {
-      struct Unhook {
-        Bench& bench;
-        ~Unhook() { bench.after_cycle_ = nullptr; }
-      } unhook{b};
+      Bench::CycleHook hook{b};
       b.after_cycle_ = [this] { observe(); };
       b.irq_check_ = true;
       pool = {b.image_, b.second_image_, extra_image(30), extra_image(31)};

@@ -71,6 +71,21 @@ constexpr uint64_t kRateSettle    = 3;
 constexpr uint32_t kRateWindow    = 50;
 constexpr uint64_t kRateChecks    = 40;
 
+// =============================================================================
+// Trigger word fields
+// =============================================================================
+constexpr int kScoreLsb  = 0;
+constexpr int kClassLsb  = 72;
+constexpr int kTrigLsb   = 76;
+constexpr int kBxLsb     = 80;
+constexpr int kOrbitLsb  = 92;
+constexpr int kStatusLsb = 108;
+constexpr int kPlayBit   = 111;
+constexpr int kRunBit    = 112;
+constexpr int kModelBit  = 113;
+constexpr int kBankBit   = 115;
+constexpr int kPerrLsb   = 116;
+
 struct RunAbort : std::runtime_error {
   using std::runtime_error::runtime_error;
 };
@@ -479,6 +494,16 @@ struct LoadSpec {
   std::string label = "load";
 };
 
+// Word released in the cycle just ended, with the word seen at the pins
+struct ReleasedWord {
+  uint64_t cycle0 = 0;
+  uint64_t seq = 0;
+  bool scrub = false;
+  int bank = 0;
+  std::array<uint8_t, 16> word{};
+  bool have_word = false;
+};
+
 class Bench {
  public:
   explicit Bench(const Options& options, int argc, char** argv);
@@ -507,17 +532,38 @@ class Bench {
   void check_all_registers();
   void set_run(bool run);
 
-  // model loads
+  // Model loads. prepare_load() sets up the memory and the expected outcome
+  // with no register access, and stage_load() leaves only the LOAD write to
+  // the caller.
   std::vector<uint8_t> gathered(const LoadSpec& spec) const;
+  bool prepare_load(const LoadSpec& spec);
+  void write_model_regs(const LoadSpec& spec);
+  void stage_load(const LoadSpec& spec);
   void begin_load(const LoadSpec& spec);
   void finish_load();
   void load(const LoadSpec& spec) {
     begin_load(spec);
     finish_load();
   }
+  LoadSpec spec_of(const std::vector<uint8_t>& image, uint32_t base, const std::string& label) const;
+  bool load_image(const std::vector<uint8_t>& image, uint32_t base, const std::string& label);
+  void load_with_shadow(uint32_t shadow_base);
   void on_irq_rise();
   void control_cycle();
   void end_load(const std::string& how);
+
+  // Accesses placed at a cycle. write_in() does not wait for the write, so
+  // reads can be placed beside it, and the caller checks the cycle taken.
+  WriteHandle write_in(uint64_t cycle, uint32_t addr, uint32_t data);
+  ReadHandle read_in(uint64_t cycle, uint32_t addr);
+  static std::string missed(const AxilRead& read, uint64_t cycle);
+
+  // released words and the hook of a scenario
+  bool take_released(ReleasedWord& record) const;
+  struct CycleHook {
+    Bench& bench;
+    ~CycleHook() { bench.after_cycle_ = nullptr; }
+  };
 
   // interrupt pin against IRQ_STATUS and IRQ_ENABLE
   void irq_cycle();
@@ -571,6 +617,7 @@ class Bench {
   uint32_t next_orbit() const;
   uint64_t next_phase0() const;    // first cycle 0 of a crossing from cycle_ on, once locked
   uint64_t next_boundary() const;  // first orbit boundary from cycle_ on by BX wrap, once locked
+  uint64_t next_shadow_scrub(uint32_t orbit, uint32_t first, uint32_t last, uint64_t lead, bool inner) const;
   void wait_swap(uint64_t limit = kSwapLimit);
   void wait_activation(uint64_t limit = kSwapLimit);
   void read_control();

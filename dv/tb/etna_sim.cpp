@@ -544,6 +544,49 @@ void Bench::check_all_registers() {
 }
 
 // =============================================================================
+// Placed accesses and released words
+// =============================================================================
+WriteHandle Bench::write_in(uint64_t cycle, uint32_t addr, uint32_t data) {
+  uint64_t lag = write_lag() + kWriteDelay;
+  wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
+  if (cycle < cycle_ + lag) throw std::logic_error("write for cycle " + std::to_string(cycle) + " issued too late");
+  wait_until([&] { return cycle_ + lag == cycle; }, cycle - cycle_, "write cycle");
+  WriteHandle handle = axil_.write(addr, data, 0xF, 0, 0);
+  handle->b_hold = 0;
+  return handle;
+}
+
+ReadHandle Bench::read_in(uint64_t cycle, uint32_t addr) {
+  wait_until([&] { return axil_.reads_idle(); }, kAccessLimit, "register read");
+  if (cycle < cycle_) throw std::logic_error("read for cycle " + std::to_string(cycle) + " issued too late");
+  wait_until([&] { return cycle_ == cycle; }, cycle - cycle_ + 1, "read cycle");
+  ReadHandle handle = axil_.read(addr, 0);
+  handle->r_hold = 0;
+  wait_until([&] { return handle->done; }, kAccessLimit, "placed read");
+  return handle;
+}
+
+std::string Bench::missed(const AxilRead& read, uint64_t cycle) {
+  return "read of " + hex(read.addr) + " accepted in cycle " + std::to_string(read.ar_cycle) + ", planned " +
+         std::to_string(cycle) + ", the case was not exercised";
+}
+
+bool Bench::take_released(ReleasedWord& record) const {
+  uint64_t c = cycle_ - 1;
+  const etn::Expected* released = checker_.released(c);
+  if (!released) return false;
+  record.cycle0 = released->cycle - static_cast<uint64_t>(etn::kRelease);
+  record.seq = released->seq;
+  record.scrub = released->scrub;
+  record.bank = released->bank;
+  if (const std::array<uint8_t, 16>* seen = checker_.seen(c)) {
+    record.word = *seen;
+    record.have_word = true;
+  }
+  return true;
+}
+
+// =============================================================================
 // Model loads
 // =============================================================================
 std::vector<uint8_t> Bench::gathered(const LoadSpec& spec) const {
@@ -557,7 +600,7 @@ std::vector<uint8_t> Bench::gathered(const LoadSpec& spec) const {
   return bytes;
 }
 
-void Bench::begin_load(const LoadSpec& spec) {
+bool Bench::prepare_load(const LoadSpec& spec) {
   pending_ = spec;
   uint32_t length = spec.length ? spec.length : static_cast<uint32_t>(spec.image.size());
   bool params_ok = length && spec.line && spec.base % 16 == 0 && length % 16 == 0 && spec.line % 16 == 0 &&
@@ -607,6 +650,24 @@ void Bench::begin_load(const LoadSpec& spec) {
   }
   if (spec.forced_cause >= 0) expected_cause_ = spec.forced_cause;
   expect_commit_ = expected_cause_ == ETN_CAUSE_OK;
+  return params_ok;
+}
+
+void Bench::write_model_regs(const LoadSpec& spec) {
+  write(ETN_MODEL_BASE, spec.base);
+  write(ETN_MODEL_LEN, spec.length ? spec.length : static_cast<uint32_t>(spec.image.size()));
+  write(ETN_MODEL_LINE, spec.line);
+  write(ETN_MODEL_STRIDE, spec.stride);
+}
+
+void Bench::stage_load(const LoadSpec& spec) {
+  prepare_load(spec);
+  write(ETN_IRQ_STATUS, ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR);
+  write_model_regs(spec);
+}
+
+void Bench::begin_load(const LoadSpec& spec) {
+  bool params_ok = prepare_load(spec);
 
   // interrupt set-up, so the commit cycle shows on irq
   write(ETN_IRQ_STATUS, ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR);
@@ -614,10 +675,7 @@ void Bench::begin_load(const LoadSpec& spec) {
   tick();
   if (irq_) fail(spec.label + ": irq still high after LOAD_DONE was cleared");
 
-  write(ETN_MODEL_BASE, spec.base);
-  write(ETN_MODEL_LEN, length);
-  write(ETN_MODEL_LINE, spec.line);
-  write(ETN_MODEL_STRIDE, spec.stride);
+  write_model_regs(spec);
   uint32_t lanes = etn::strobe_lanes(spec.load_strb);
   uint32_t value = (((rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD) & lanes) | ~lanes;
   AxilWrite written;
@@ -916,6 +974,29 @@ void Bench::prepare_inputs() {
   }
 }
 
+LoadSpec Bench::spec_of(const std::vector<uint8_t>& image, uint32_t base, const std::string& label) const {
+  LoadSpec spec = good_load();
+  spec.image = image;
+  spec.base = base;
+  spec.label = label;
+  return spec;
+}
+
+bool Bench::load_image(const std::vector<uint8_t>& image, uint32_t base, const std::string& label) {
+  load(spec_of(image, base, label));
+  if (!committed_) fail(label + ": no commit");
+  return committed_;
+}
+
+// Active model running under traffic, then the partner image in the shadow
+void Bench::load_with_shadow(uint32_t shadow_base) {
+  load_image(image_, kImageBase, "active model");
+  set_run(true);
+  start_stream();
+  run_to(crossing() + 10);
+  load_image(partner_image_, shadow_base, "shadow model");
+}
+
 LoadSpec Bench::good_load() const {
   LoadSpec spec;
   spec.image = image_;
@@ -986,6 +1067,24 @@ uint64_t Bench::next_boundary() const {
   uint64_t bx = model_.bx();
   uint64_t crossings = bx + 1 >= length ? 0 : length - 1 - bx;
   return next_phase0() + kPhases * crossings;
+}
+
+// Cycle 0 of the next scrub crossing that takes the shadow, at least lead
+// cycles ahead. The alternation bit toggles at every scrub crossing on the
+// way, which holds only while the shadow is valid and no load runs. An inner
+// crossing also has both its neighbours in the window.
+uint64_t Bench::next_shadow_scrub(uint32_t orbit, uint32_t first, uint32_t last, uint64_t lead, bool inner) const {
+  auto inside = [&](uint32_t bx) { return first <= last ? bx >= first && bx <= last : bx >= first || bx <= last; };
+  bool take_shadow = model_.parity().alternation;
+  uint64_t c0 = next_phase0();
+  uint32_t bx = (model_.bx() + 1) % orbit;
+  for (uint32_t n = 0; n < 4 * orbit; ++n, c0 += kPhases, bx = (bx + 1) % orbit) {
+    if (!inside(bx)) continue;
+    bool neighbours = !inner || (inside((bx + orbit - 1) % orbit) && inside((bx + 1) % orbit));
+    if (take_shadow && neighbours && c0 >= cycle_ + lead) return c0;
+    take_shadow = !take_shadow;
+  }
+  throw std::logic_error("no scrub crossing of the shadow ahead");
 }
 
 uint64_t Bench::swap_at(uint32_t orbit) {

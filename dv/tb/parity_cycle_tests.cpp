@@ -4,7 +4,7 @@
 
 #include <set>
 
-#include "bench.h"
+#include "parity_common.h"
 
 namespace etna_tb {
 
@@ -24,27 +24,6 @@ constexpr uint64_t kPlaceLimit    = 400;
 constexpr uint64_t kEdgeLimit     = 200000;
 constexpr int      kEdgeRounds    = 2;
 constexpr int      kInjectSlot    = 3;
-
-constexpr int kCutPad   = 127;
-constexpr int kSlots    = 10;
-constexpr int kDepth    = ETN_DEPTH;
-constexpr int kSteps    = 1 << kDepth;
-constexpr int kPass     = 1 << (kDepth - 1);
-constexpr int kGroups   = (ETN_ENGINES + 7) / 8;
-constexpr int kBeats    = ETN_FEATURES / 8;
-
-// trigger word fields
-constexpr int kTrigLsb   = 76;
-constexpr int kStatusLsb = 108;
-constexpr int kBankBit   = 115;
-
-// Image word of a node row
-uint32_t node_row_word(int level, int group, int slot, int index) {
-  uint32_t word = static_cast<uint32_t>(3 + kBeats * kCutPad);
-  for (int l = 0; l < level; ++l) word += static_cast<uint32_t>(kGroups * kSlots) << l;
-  return word + (static_cast<uint32_t>(group * kSlots) << level) + (static_cast<uint32_t>(slot) << level) +
-         static_cast<uint32_t>(index);
-}
 
 // Level 0 row of one slot with the parity bit of engine 0 inverted. Every
 // crossing reads it, so every crossing of the bank with MODEL set fails.
@@ -66,14 +45,7 @@ void Bench::add_parity_cycle_tests(std::map<std::string, void (Bench::*)()>& tes
 
 void Bench::test_parity_cycle() {
   struct CycleScenario {
-    struct Record {
-      uint64_t cycle0 = 0;
-      uint64_t seq = 0;
-      bool scrub = false;
-      int bank = 0;
-      std::array<uint8_t, 16> word{};
-      bool have_word = false;
-    };
+    using Record = ReleasedWord;
 
     explicit CycleScenario(Bench& bench) : b(bench), t_score(static_cast<uint64_t>(etn::t_score(bench.params_))) {}
 
@@ -86,7 +58,6 @@ void Bench::test_parity_cycle() {
     // ---------------------------------------------------------------------------
     // Waits and placed accesses
     // ---------------------------------------------------------------------------
-    uint64_t pick(uint64_t range) { return range ? b.rng_() % range : 0; }
     const std::string& name() const { return b.options_.test; }
     void run_for(int64_t crossings) { b.run_to(b.crossing() + crossings); }
     void idle_port() { b.wait_until([&] { return b.axil_.idle(); }, kAccessLimit, "register access"); }
@@ -100,14 +71,9 @@ void Bench::test_parity_cycle() {
     // model as every read, the caller with the specification.
     ReadHandle read_at(uint64_t cycle, uint32_t addr) {
       idle_port();
-      if (cycle < b.cycle_) throw std::logic_error("read for cycle " + std::to_string(cycle) + " issued too late");
-      b.wait_until([&] { return b.cycle_ == cycle; }, cycle - b.cycle_ + 1, "read cycle");
-      ReadHandle handle = b.axil_.read(addr, 0);
-      handle->r_hold = 0;
-      b.wait_until([&] { return handle->done; }, kAccessLimit, "placed read");
+      ReadHandle handle = b.read_in(cycle, addr);
       if (handle->ar_cycle != cycle)
-        b.fail(name() + ": read of " + hex(addr) + " accepted in cycle " + std::to_string(handle->ar_cycle) +
-               ", planned " + std::to_string(cycle) + ", the case was not exercised");
+        b.fail(name() + ": " + Bench::missed(*handle, cycle));
       else
         ++placed;
       return handle;
@@ -152,40 +118,9 @@ void Bench::test_parity_cycle() {
     // ---------------------------------------------------------------------------
     // Loads
     // ---------------------------------------------------------------------------
-    LoadSpec spec_of(const std::vector<uint8_t>& image, uint32_t base, const std::string& label) const {
-      LoadSpec spec = b.good_load();
-      spec.image = image;
-      spec.base = base;
-      spec.label = label;
-      return spec;
-    }
-
     void load(const std::vector<uint8_t>& image, uint32_t base, const std::string& label) {
-      b.load(spec_of(image, base, label));
+      b.load(b.spec_of(image, base, label));
       if (!b.committed_) b.fail(name() + ": " + label + ": no commit");
-    }
-
-    // Image, memory and expected outcome of a load whose LOAD the caller
-    // places
-    void stage_load(const LoadSpec& spec) {
-      b.pending_ = spec;
-      uint32_t length = static_cast<uint32_t>(spec.image.size());
-      b.mem_.write_bytes(spec.base, spec.image.data(), spec.image.size());
-      b.mem_.set_lines(spec.base, length, spec.line, spec.stride);
-      b.mem_.watch(spec.base + length - 16);
-      b.mem_.clear_stats();
-      b.mem_.clear_inject();
-      b.pending_bytes_ = b.gathered(spec);
-      etn::RefModel scratch(b.params_);
-      etn::LoadRegs regs{spec.base, length, spec.line, spec.stride};
-      b.expected_cause_ = scratch.load_image(b.pending_bytes_, regs);
-      b.model_.load_image(b.pending_bytes_, regs);
-      b.expect_commit_ = b.expected_cause_ == ETN_CAUSE_OK;
-      b.write(ETN_IRQ_STATUS, ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR);
-      b.write(ETN_MODEL_BASE, spec.base);
-      b.write(ETN_MODEL_LEN, length);
-      b.write(ETN_MODEL_LINE, spec.line);
-      b.write(ETN_MODEL_STRIDE, spec.stride);
     }
 
     void scrub_on(uint32_t first, uint32_t last) { b.write(ETN_SCRUB, ETN_SCRUB_EN | ETN_SCRUB_WINDOW(first, last)); }
@@ -193,6 +128,16 @@ void Bench::test_parity_cycle() {
     void begin() {
       b.after_cycle_ = [this] { observe(); };
       b.write(ETN_ORBIT_LEN, kCycleOrbit);
+    }
+
+    // model A active under traffic, model B in the shadow, scrubbing on
+    void begin_with_shadow() {
+      begin();
+      load(b.image_, kImageBase, "model A");
+      b.set_run(true);
+      b.start_stream();
+      load(b.partner_image_, kPartnerBase, "model B in the shadow");
+      scrub_on(kWindowFirst, kWindowLast);
     }
 
     void swap_next() {
@@ -207,19 +152,8 @@ void Bench::test_parity_cycle() {
     // Released words
     // ---------------------------------------------------------------------------
     void observe() {
-      uint64_t c = b.cycle_ - 1;
-      const etn::Expected* released = b.checker_.released(c);
-      if (!b.rst_n_ || !released) return;
       Record record;
-      record.cycle0 = released->cycle - static_cast<uint64_t>(etn::kRelease);
-      record.seq = released->seq;
-      record.scrub = released->scrub;
-      record.bank = released->bank;
-      if (const std::array<uint8_t, 16>* seen = b.checker_.seen(c)) {
-        record.word = *seen;
-        record.have_word = true;
-      }
-      records.push_back(record);
+      if (b.rst_n_ && b.take_released(record)) records.push_back(record);
     }
 
     void end_run() {
@@ -265,7 +199,7 @@ void Bench::test_parity_cycle() {
                                                : value != 0;
       expect(armed, std::string(find_reg(addr)->name) + " reads " + hex(value) +
                         " before the reset, the case was not exercised");
-      uint64_t offset = b.cycle_ - cycle0 + pick(t_score - (b.cycle_ - cycle0));
+      uint64_t offset = b.cycle_ - cycle0 + b.pick(t_score - (b.cycle_ - cycle0));
       b.idle(cycle0 + offset - b.cycle_);
       std::printf("note: %s: %s reads %s, reset from cycle %llu of the scrub crossing of cycle 0 %llu\n",
                   name().c_str(), find_reg(addr)->name, hex(value).c_str(), static_cast<unsigned long long>(offset),
@@ -280,7 +214,7 @@ void Bench::test_parity_cycle() {
         idle_port();
         ReadHandle first;
         uint64_t released = 0;
-        b.reset(2 + static_cast<int>(pick(7)), [&] {
+        b.reset(2 + static_cast<int>(b.pick(7)), [&] {
           released = b.cycle_;
           first = b.axil_.read(addr, 0);
           first->r_hold = 0;
@@ -310,19 +244,14 @@ void Bench::test_parity_cycle() {
     // Alternation bit cleared by reset
     // ===========================================================================
     void test_alternation() {
-      begin();
-      load(b.image_, kImageBase, "model A");
-      b.set_run(true);
-      b.start_stream();
-      load(b.partner_image_, kPartnerBase, "model B in the shadow");
-      scrub_on(kWindowFirst, kWindowLast);
+      begin_with_shadow();
       b.wait_until([&] { return b.model_.scrub_taken() && b.model_.parity().alternation; },
                    4 * kCycleOrbit * kPhases, "a scrub crossing that leaves the alternation bit at 1");
-      b.idle(pick(t_score));
+      b.idle(b.pick(t_score));
       std::printf("note: %s: reset with the alternation bit at 1, cycle %llu\n", name().c_str(),
                   static_cast<unsigned long long>(b.cycle_));
       idle_port();
-      b.reset(2 + static_cast<int>(pick(7)));
+      b.reset(2 + static_cast<int>(b.pick(7)));
       records.clear();
 
       // scrub crossings from the lock on, with no bank valid, then one
@@ -373,12 +302,7 @@ void Bench::test_parity_cycle() {
     // SCRUB_PASS at T_SCORE + 1 and + 2 of a pass-ending crossing
     // ===========================================================================
     void test_pass() {
-      begin();
-      load(b.image_, kImageBase, "model A");
-      b.set_run(true);
-      b.start_stream();
-      load(b.partner_image_, kPartnerBase, "model B in the shadow");
-      scrub_on(kWindowFirst, kWindowLast);
+      begin_with_shadow();
 
       // each bank read kEdgeRounds times at each of the two cycles
       std::array<std::array<int, 2>, 2> done{};
@@ -420,12 +344,7 @@ void Bench::test_parity_cycle() {
     // SCRUB_STEP and SCRUB_PASS at t + 2 and t + 3 of a commit
     // ===========================================================================
     void test_commit() {
-      begin();
-      load(b.image_, kImageBase, "model A");
-      b.set_run(true);
-      b.start_stream();
-      load(b.partner_image_, kPartnerBase, "model B in the shadow");
-      scrub_on(kWindowFirst, kWindowLast);
+      begin_with_shadow();
 
       struct Case {
         uint32_t addr;
@@ -442,9 +361,9 @@ void Bench::test_parity_cycle() {
               return pass_of(shadow) >= 1 && step >= 1 && step + 8 < kSteps;
             },
             8 * kCycleOrbit * kPhases, "a pass of the shadow");
-        LoadSpec spec = spec_of(index % 2 ? b.image_ : b.partner_image_, index % 2 ? kReloadBase : kShadowBase,
-                                std::string("reload of the shadow, ") + find_reg(item.addr)->name + " at t + " +
-                                    std::to_string(item.offset));
+        LoadSpec spec = b.spec_of(index % 2 ? b.image_ : b.partner_image_, index % 2 ? kReloadBase : kShadowBase,
+                                  std::string("reload of the shadow, ") + find_reg(item.addr)->name + " at t + " +
+                                      std::to_string(item.offset));
         ++index;
         b.begin_load(spec);
         uint32_t length = static_cast<uint32_t>(spec.image.size());
@@ -495,8 +414,8 @@ void Bench::test_parity_cycle() {
         int target = 1 - b.model_.active_bank();
         uint64_t perr_offset = perr_offsets[round];
         bool sticky_before = round >= 2;
-        LoadSpec spec = spec_of(round % 2 ? b.image_ : b.second_image_, round % 2 ? kReloadBase : kShadowBase,
-                                "injected load " + std::to_string(round) + " into bank " + std::to_string(target));
+        LoadSpec spec = b.spec_of(round % 2 ? b.image_ : b.second_image_, round % 2 ? kReloadBase : kShadowBase,
+                                  "injected load " + std::to_string(round) + " into bank " + std::to_string(target));
         ++round;
         uint32_t status = b.read(ETN_STATUS);
         expect(((status & ETN_STATUS_PERR(target)) != 0) == sticky_before,
@@ -505,7 +424,7 @@ void Bench::test_parity_cycle() {
 
         // LOAD in cycle w, PARITY_INJECT read in w or w + 1
         b.write(ETN_PARITY_INJECT, inject_value());
-        stage_load(spec);
+        b.stage_load(spec);
         uint64_t lag = b.write_lag();
         uint64_t w = b.cycle_ + lag + kWriteDelay + 4;
         auto accesses = write_and_read(w, ETN_CTRL, (b.rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD, w + arm_offset,
@@ -626,10 +545,7 @@ void Bench::test_parity_cycle() {
     }
   };
 
-  struct Unhook {
-    Bench& bench;
-    ~Unhook() { bench.after_cycle_ = nullptr; }
-  } unhook{*this};
+  CycleHook hook{*this};
   CycleScenario scenario(*this);
   const std::string& name = options_.test;
   if (name == "parity_cycle_reset") scenario.test_reset();

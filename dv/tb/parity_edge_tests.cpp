@@ -4,12 +4,7 @@
 
 #include <cmath>
 
-#include "bench.h"
-
-#if __has_include("node_backdoor.h")
-#include "node_backdoor.h"
-#define ETN_EDGE_BACKDOOR 1
-#endif
+#include "parity_common.h"
 
 namespace etna_tb {
 
@@ -21,32 +16,10 @@ constexpr uint32_t kEdgeRefused   = 0x38000000u;
 constexpr uint32_t kEdgeFar       = 1000;  // orbits to the pending swap
 constexpr uint32_t kWindowFirst   = 4;
 constexpr uint32_t kWindowLast    = kEdgeOrbit - 5;
-constexpr int      kEdgeSlots     = 10;
-constexpr int      kEdgeCuts      = 127;
 constexpr int      kEdgePrescale  = 3;
 constexpr int32_t  kScoreMin      = -131072;
 constexpr int      kEdgeReports   = 12;
 constexpr uint64_t kEdgeSettle    = 11;  // crossings until the words in flight are released
-
-// trigger word fields
-constexpr int kTrigLsb   = 76;
-constexpr int kBxLsb     = 80;
-constexpr int kStatusLsb = 108;
-constexpr int kRunBit    = 112;
-constexpr int kModelBit  = 113;
-constexpr int kBankBit   = 115;
-constexpr int kPerrLsb   = 116;
-
-constexpr int kEdgeDepth  = ETN_DEPTH;
-constexpr int kEdgeGroups = (ETN_ENGINES + 7) / 8;
-constexpr int kEdgeBeats  = ETN_FEATURES / 8;
-
-// Image word of node j of a level, for a group and slot
-uint32_t node_word(int level, int group, int slot, int index) {
-  uint32_t word = static_cast<uint32_t>(3 + kEdgeBeats * kEdgeCuts);
-  for (int l = 0; l < level; ++l) word += static_cast<uint32_t>(kEdgeGroups * kEdgeSlots) << l;
-  return word + (static_cast<uint32_t>(group * kEdgeSlots + slot) << level) + static_cast<uint32_t>(index);
-}
 
 int bin_of(const std::array<int16_t, 127>& cuts, int16_t value) {
   int count = 0;
@@ -68,13 +41,7 @@ void Bench::add_parity_edge_tests(std::map<std::string, void (Bench::*)()>& test
 
 void Bench::test_parity_edge() {
   struct EdgeScenario {
-    struct Record {
-      uint64_t cycle0 = 0;
-      uint64_t seq = 0;
-      bool scrub = false;
-      std::array<uint8_t, 16> word{};
-      bool have_word = false;
-    };
+    using Record = ReleasedWord;
 
     explicit EdgeScenario(Bench& bench) : b(bench) {}
 
@@ -95,48 +62,16 @@ void Bench::test_parity_edge() {
       while (b.crossing() < target) b.tick();
     }
 
-    void idle_port() { b.wait_until([&] { return b.axil_.idle(); }, kAccessLimit, "register access"); }
-
-    // A write presented so that its write cycle is the cycle given. It is
-    // not waited for, so reads can be placed beside it.
-    WriteHandle place_write(uint64_t cycle, uint32_t addr, uint32_t data) {
-      uint64_t lag = b.write_lag() + kWriteDelay;
-      idle_port();
-      if (cycle < b.cycle_ + lag) throw std::logic_error("write for cycle " + std::to_string(cycle) + " issued too late");
-      b.wait_until([&] { return b.cycle_ + lag == cycle; }, cycle - b.cycle_, "write cycle");
-      WriteHandle handle = b.axil_.write(addr, data, 0xF, 0, 0);
-      handle->b_hold = 0;
-      return handle;
-    }
-
     // A read accepted in the cycle given, compared with the model as any read
     ReadHandle place_read(uint64_t cycle, uint32_t addr) {
-      b.wait_until([&] { return b.axil_.reads_idle(); }, kAccessLimit, "register read");
-      if (cycle < b.cycle_) throw std::logic_error("read for cycle " + std::to_string(cycle) + " issued too late");
-      b.wait_until([&] { return b.cycle_ == cycle; }, cycle - b.cycle_ + 1, "read cycle");
-      ReadHandle handle = b.axil_.read(addr, 0);
-      handle->r_hold = 0;
-      b.wait_until([&] { return handle->done; }, kAccessLimit, "placed read");
-      if (handle->ar_cycle != cycle)
-        fault("read of " + hex(addr) + " accepted in cycle " + std::to_string(handle->ar_cycle) + ", planned " +
-              std::to_string(cycle) + ", the case was not exercised");
+      ReadHandle handle = b.read_in(cycle, addr);
+      if (handle->ar_cycle != cycle) fault(Bench::missed(*handle, cycle));
       return handle;
     }
 
     void observe() {
-      uint64_t c = b.cycle_ - 1;
-      const etn::Expected* released = b.checker_.released(c);
-      if (!released) return;
       Record record;
-      record.cycle0 = released->cycle - static_cast<uint64_t>(etn::kRelease);
-      record.seq = released->seq;
-      record.scrub = released->scrub;
-      const std::array<uint8_t, 16>* seen = b.checker_.seen(c);
-      if (seen) {
-        record.word = *seen;
-        record.have_word = true;
-      }
-      records.push_back(record);
+      if (b.take_released(record)) records.push_back(record);
     }
 
     const Record* record_at(uint64_t cycle0) const {
@@ -162,16 +97,6 @@ void Bench::test_parity_edge() {
       if (missing) b.fail(b.options_.test + ": " + std::to_string(missing) + " words missing on the pins");
     }
 
-    bool load(const std::vector<uint8_t>& image, uint32_t base, const std::string& label) {
-      LoadSpec spec = b.good_load();
-      spec.image = image;
-      spec.base = base;
-      spec.label = label;
-      b.load(spec);
-      if (!b.committed_) b.fail(label + ": no commit");
-      return b.committed_;
-    }
-
     // ===========================================================================
     // PERR class and the prescale count
     // ===========================================================================
@@ -189,7 +114,7 @@ void Bench::test_parity_edge() {
       double best = 2.0;
       double share = 0.0;
       for (int f = 0; f < ETN_FEATURES; ++f) {
-        std::array<int, kEdgeCuts + 1> histogram{};
+        std::array<int, kCutPad + 1> histogram{};
         int total = 0;
         for (const EventLine& line : lines)
           if (line.features.size() >= static_cast<size_t>(ETN_FEATURES)) {
@@ -197,7 +122,7 @@ void Bench::test_parity_edge() {
             ++total;
           }
         int below = 0;
-        for (int k = 0; k < kEdgeCuts && total; ++k) {
+        for (int k = 0; k < kCutPad && total; ++k) {
           below += histogram[static_cast<size_t>(k)];
           double distance = std::abs(static_cast<double>(below) / total - 0.5);
           if (distance < best) {
@@ -209,16 +134,16 @@ void Bench::test_parity_edge() {
         }
       }
       t.nodes[t.node_at(0, 0, 0, 0)] = static_cast<uint16_t>((feature << 7) | cut);
-      for (int level = 1; level < kEdgeDepth - 1; ++level)
-        for (int index = 0; index < (1 << level); ++index) t.nodes[t.node_at(0, 0, level, index)] = kEdgeCuts;
+      for (int level = 1; level < kDepth - 1; ++level)
+        for (int index = 0; index < (1 << level); ++index) t.nodes[t.node_at(0, 0, level, index)] = kCutPad;
       t.threshold[0] = kScoreMin;
       std::printf("note: %s: root of slot 0 engine 0 on feature %d cut %d, %.1f %% of the event lines go left\n",
                   b.options_.test.c_str(), feature, cut, 100.0 * share);
 
       begin();
       b.write(ETN_PRESCALE(0), kEdgePrescale);
-      b.write(ETN_PARITY_INJECT, ETN_INJECT_ARM | ETN_INJECT(node_word(kEdgeDepth - 1, 0, 0, 0), 1u));
-      load(pack_image(t), kImageBase, "model with the last-level node 0 of tree 0 injected");
+      b.write(ETN_PARITY_INJECT, ETN_INJECT_ARM | ETN_INJECT(node_row_word(kDepth - 1, 0, 0, 0), 1u));
+      b.load_image(pack_image(t), kImageBase, "model with the last-level node 0 of tree 0 injected");
       b.wait_activation();
       b.set_run(true);
       b.start_stream();
@@ -282,36 +207,14 @@ void Bench::test_parity_edge() {
     // ===========================================================================
     // Scrub crossing with BUSY set by a refused LOAD
     // ===========================================================================
-    // Cycle 0 of the next scrub crossing with the alternation bit at 1 at
-    // least lead cycles ahead, whose crossings before and after are in the
-    // window too. The bit toggles at every scrub crossing meanwhile, because
-    // the shadow is valid and no load runs.
-    uint64_t plan_crossing(uint64_t lead) const {
-      auto inside = [](uint32_t bx) { return bx >= kWindowFirst && bx <= kWindowLast; };
-      bool bit = b.model_.parity().alternation;
-      uint64_t c0 = b.next_phase0();
-      uint32_t bx = (b.model_.bx() + 1) % kEdgeOrbit;
-      for (uint32_t n = 0; n < 4 * kEdgeOrbit; ++n, c0 += kPhases, bx = (bx + 1) % kEdgeOrbit) {
-        if (!inside(bx)) continue;
-        bool neighbours = inside((bx + kEdgeOrbit - 1) % kEdgeOrbit) && inside((bx + 1) % kEdgeOrbit);
-        if (bit && neighbours && c0 >= b.cycle_ + lead) return c0;
-        bit = !bit;
-      }
-      throw std::logic_error("no scrub crossing with the alternation bit at 1 ahead");
-    }
-
     void test_busy() {
       begin();
-      load(b.image_, kImageBase, "active model");
-      b.set_run(true);
-      b.start_stream();
-      run_for(10);
-      load(b.partner_image_, kEdgeShadow, "shadow model");
+      b.load_with_shadow(kEdgeShadow);
       int active = b.model_.active_bank();
       int shadow = 1 - active;
       if (!b.model_.bank_valid(shadow)) b.fail("parity_edge_busy: the shadow bank is not valid");
       b.swap_at(b.model_.orbit_count() + kEdgeFar);
-      uint32_t inject = ETN_INJECT_ARM | ETN_INJECT(node_word(0, 0, 2, 0), 1u);
+      uint32_t inject = ETN_INJECT_ARM | ETN_INJECT(node_row_word(0, 0, 2, 0), 1u);
       b.write(ETN_PARITY_INJECT, inject);
       b.write(ETN_SCRUB, ETN_SCRUB_EN | ETN_SCRUB_WINDOW(kWindowFirst, kWindowLast));
       run_for(kEdgeOrbit);
@@ -335,9 +238,10 @@ void Bench::test_parity_edge() {
         b.expect_commit_ = false;
         b.mem_.clear_stats();
 
-        uint64_t c0 = plan_crossing(b.write_lag() + kWriteDelay + static_cast<uint64_t>(lead) + 8);
+        uint64_t c0 = b.next_shadow_scrub(kEdgeOrbit, kWindowFirst, kWindowLast,
+                                          b.write_lag() + kWriteDelay + static_cast<uint64_t>(lead) + 8, true);
         uint64_t w = c0 - static_cast<uint64_t>(lead);
-        WriteHandle written = place_write(w, ETN_CTRL, (b.rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD);
+        WriteHandle written = b.write_in(w, ETN_CTRL, (b.rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD);
         uint64_t first = w + (lead == 2 ? 2 : 1);
         ReadHandle busy = place_read(first, ETN_STATUS);
         ReadHandle ended = place_read(first + 2, ETN_STATUS);
@@ -415,17 +319,18 @@ void Bench::test_parity_edge() {
     // The last slot is mapped to class 3 and its level 0 row injected on
     // every lane, so every crossing reads a failing word in that slot only
     void test_class() {
-      const int slot = kEdgeSlots - 1;
+      const int slot = kSlotsPerCrossing - 1;
       ModelTables t = unpack_image(b.image_, b.shape_);
       t.slot_class[static_cast<size_t>(slot)] = 3;
       std::vector<uint8_t> image = pack_image(t);
 
       begin();
-      b.write(ETN_PARITY_INJECT, ETN_INJECT_ARM | ETN_INJECT(node_word(0, 0, slot, 0), 0xFFu));
-      load(image, kImageBase, "model with slot " + std::to_string(slot) + " in class 3, its level 0 row injected");
+      b.write(ETN_PARITY_INJECT, ETN_INJECT_ARM | ETN_INJECT(node_row_word(0, 0, slot, 0), 0xFFu));
+      b.load_image(image, kImageBase,
+                   "model with slot " + std::to_string(slot) + " in class 3, its level 0 row injected");
       b.wait_activation();
       int bank = b.model_.active_bank();
-#ifdef ETN_EDGE_BACKDOOR
+#ifdef ETN_NODE_BACKDOOR
       etn::NodeBackdoor nodes;
       for (int engine = 0; engine < std::min(ETN_ENGINES, 8); ++engine) {
         int word = nodes.read(engine, 0, bank, slot);
@@ -480,10 +385,7 @@ void Bench::test_parity_edge() {
     }
   };
 
-  struct Unhook {
-    Bench& bench;
-    ~Unhook() { bench.after_cycle_ = nullptr; }
-  } unhook{*this};
+  CycleHook hook{*this};
   EdgeScenario scenario(*this);
   const std::string& name = options_.test;
   if (name == "parity_edge_prescale") scenario.test_prescale();

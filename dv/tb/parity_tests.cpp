@@ -2,12 +2,7 @@
 // parity_tests.cpp : node parity, injection and scrub scenarios
 // =============================================================================
 
-#include "bench.h"
-
-#if __has_include("node_backdoor.h")
-#include "node_backdoor.h"
-#define ETN_NODE_BACKDOOR 1
-#endif
+#include "parity_common.h"
 
 namespace etna_tb {
 
@@ -22,8 +17,6 @@ constexpr int64_t  kReleaseCrossings = 10;
 constexpr uint64_t kFlipWait        = 2000;  // cycles until no crossing of a bank is in flight
 constexpr uint64_t kWordReports     = 12;
 constexpr int      kNodeStates      = 14;    // bits of a node word with its parity bit
-constexpr int      kCutPad          = 127;
-constexpr int      kSlotsPerCrossing = 10;
 constexpr uint64_t kFirstRead       = 11;    // cycle of a crossing's first cut read, where its bank reads begin
 constexpr size_t   kLiveNodes       = 3;     // node words flipped at once under traffic
 constexpr uint64_t kLiveSpread      = 150;   // cycles added at random to T_SCORE between two flips
@@ -32,24 +25,6 @@ constexpr uint64_t kAccessSpread    = 40;
 // registers that follow the PERR fields of the words
 constexpr uint32_t kPerrRegs[5] = {ETN_ERR_PARITY, ETN_PERR_INFO, ETN_PERR_ORBIT, ETN_STATUS, ETN_IRQ_STATUS};
 
-// trigger word fields
-constexpr int kScoreLsb  = 0;
-constexpr int kClassLsb  = 72;
-constexpr int kTrigLsb   = 76;
-constexpr int kBxLsb     = 80;
-constexpr int kOrbitLsb  = 92;
-constexpr int kStatusLsb = 108;
-constexpr int kPlayBit   = 111;
-constexpr int kRunBit    = 112;
-constexpr int kModelBit  = 113;
-constexpr int kBankBit   = 115;
-constexpr int kPerrLsb   = 116;
-
-constexpr int kDepth   = ETN_DEPTH;
-constexpr int kSteps   = 1 << kDepth;
-constexpr int kPass    = 1 << (kDepth - 1);
-constexpr int kGroups  = (ETN_ENGINES + 7) / 8;
-constexpr int kBeats   = ETN_FEATURES / 8;
 constexpr uint32_t kClassMask = (1u << ETN_CLASSES) - 1;
 
 int parity_of(uint32_t value) { return __builtin_popcount(value) & 1; }
@@ -141,14 +116,6 @@ Outcome evaluate(const ModelTables& tables, const Flips& flips, const std::vecto
     if (out.scores[static_cast<size_t>(c)] >= tables.threshold[static_cast<size_t>(c)]) out.classes |= static_cast<uint8_t>(1u << c);
   }
   return out;
-}
-
-// Image word of a node row
-uint32_t node_row_word(int level, int group, int slot, int index) {
-  uint32_t word = static_cast<uint32_t>(3 + kBeats * kCutPad);
-  for (int l = 0; l < level; ++l) word += static_cast<uint32_t>(kGroups * kSlotsPerCrossing) << l;
-  return word + (static_cast<uint32_t>(group * kSlotsPerCrossing) << level) + (static_cast<uint32_t>(slot) << level) +
-         static_cast<uint32_t>(index);
 }
 
 // Nodes a PARITY_INJECT value writes with the parity bit inverted
@@ -312,12 +279,7 @@ void Bench::test_parity() {
 
     // A write with its write cycle at the cycle given
     AxilWrite write_at(uint64_t cycle, uint32_t addr, uint32_t data) {
-      uint64_t lag = b.write_lag() + kWriteDelay;
-      idle_port();
-      if (cycle < b.cycle_ + lag) throw std::logic_error("write for cycle " + std::to_string(cycle) + " issued too late");
-      b.wait_until([&] { return b.cycle_ + lag == cycle; }, cycle - b.cycle_, "write cycle");
-      WriteHandle handle = b.axil_.write(addr, data, 0xF, 0, 0);
-      handle->b_hold = 0;
+      WriteHandle handle = b.write_in(cycle, addr, data);
       b.wait_until([&] { return handle->done; }, kAccessLimit, "placed write");
       if (handle->write_cycle != cycle)
         b.fail(b.options_.test + ": write of " + hex(addr) + " in cycle " + std::to_string(handle->write_cycle) +
@@ -328,14 +290,8 @@ void Bench::test_parity() {
     // A read accepted in the cycle given, compared with the model as any read
     ReadHandle read_at(uint64_t cycle, uint32_t addr) {
       idle_port();
-      if (cycle < b.cycle_) throw std::logic_error("read for cycle " + std::to_string(cycle) + " issued too late");
-      b.wait_until([&] { return b.cycle_ == cycle; }, cycle - b.cycle_ + 1, "read cycle");
-      ReadHandle handle = b.axil_.read(addr, 0);
-      handle->r_hold = 0;
-      b.wait_until([&] { return handle->done; }, kAccessLimit, "placed read");
-      if (handle->ar_cycle != cycle)
-        b.fail(b.options_.test + ": read of " + hex(addr) + " accepted in cycle " + std::to_string(handle->ar_cycle) +
-               ", planned " + std::to_string(cycle) + ", the case was not exercised");
+      ReadHandle handle = b.read_in(cycle, addr);
+      if (handle->ar_cycle != cycle) b.fail(b.options_.test + ": " + Bench::missed(*handle, cycle));
       return handle;
     }
 
@@ -349,43 +305,6 @@ void Bench::test_parity() {
       images.push_back(bytes);
       tables.push_back(unpack_image(bytes, b.shape_));
       return static_cast<int>(images.size() - 1);
-    }
-
-    LoadSpec spec_of(const std::vector<uint8_t>& image, uint32_t base, const std::string& label) const {
-      LoadSpec spec = b.good_load();
-      spec.image = image;
-      spec.base = base;
-      spec.label = label;
-      return spec;
-    }
-
-    bool load(const std::vector<uint8_t>& image, uint32_t base, const std::string& label) {
-      b.load(spec_of(image, base, label));
-      if (!b.committed_) b.fail(label + ": no commit");
-      return b.committed_;
-    }
-
-    // The image, the memory and the expected outcome of a load whose LOAD is
-    // placed by the caller
-    void stage_load(const LoadSpec& spec) {
-      b.pending_ = spec;
-      uint32_t length = static_cast<uint32_t>(spec.image.size());
-      b.mem_.write_bytes(spec.base, spec.image.data(), spec.image.size());
-      b.mem_.set_lines(spec.base, length, spec.line, spec.stride);
-      b.mem_.watch(spec.base + length - 16);
-      b.mem_.clear_stats();
-      b.mem_.clear_inject();
-      b.pending_bytes_ = b.gathered(spec);
-      etn::RefModel scratch(b.params_);
-      etn::LoadRegs regs{spec.base, length, spec.line, spec.stride};
-      b.expected_cause_ = scratch.load_image(b.pending_bytes_, regs);
-      b.model_.load_image(b.pending_bytes_, regs);
-      b.expect_commit_ = b.expected_cause_ == ETN_CAUSE_OK;
-      b.write(ETN_IRQ_STATUS, ETN_IRQ_LOAD_DONE | ETN_IRQ_LOAD_ERR);
-      b.write(ETN_MODEL_BASE, spec.base);
-      b.write(ETN_MODEL_LEN, length);
-      b.write(ETN_MODEL_LINE, spec.line);
-      b.write(ETN_MODEL_STRIDE, spec.stride);
     }
 
     void arm(uint32_t word, uint32_t lanes) { b.write(ETN_PARITY_INJECT, ETN_INJECT_ARM | ETN_INJECT(word, lanes)); }
@@ -777,7 +696,8 @@ void Bench::test_parity() {
     void test_flip() {
       int64_t round = std::max<int64_t>(static_cast<int64_t>(b.options_.crossings) / 4, 60);
       begin();
-      load(noisy_nodes(b.image_, b.options_.seed * 3 + 1), kImageBase, "first model, node bits 15:13 set at random");
+      b.load_image(noisy_nodes(b.image_, b.options_.seed * 3 + 1), kImageBase,
+                   "first model, node bits 15:13 set at random");
       b.idle(4);
       int first = b.model_.active_bank();
       flip_levels(first, 1, kDepth - 1, 0);
@@ -790,7 +710,7 @@ void Bench::test_parity() {
 
       // the other bank in the shadow, a double flip that parity misses, swap
       int second = 1 - first;
-      load(noisy_nodes(b.partner_image_, b.options_.seed * 3 + 2), kPartnerBase, "partner model in the shadow");
+      b.load_image(noisy_nodes(b.partner_image_, b.options_.seed * 3 + 2), kPartnerBase, "partner model in the shadow");
       flip_levels(second, 1, kDepth - 1, 5);
       int slot = 7 % kSlotsPerCrossing;
       int engine = 1 % ETN_ENGINES;
@@ -826,7 +746,7 @@ void Bench::test_parity() {
       ModelTables t = unpack_image(b.image_, b.shape_);
       const int trees[2][2] = {{1, ETN_ENGINES - 1}, {6, 0}};
       for (const auto& tree : trees) t.nodes[t.node_at(tree[0], tree[1], 0, 0)] = kCutPad;
-      load(pack_image(t), kImageBase, "model with two trees left at level 0");
+      b.load_image(pack_image(t), kImageBase, "model with two trees left at level 0");
       b.idle(4);
       int bank = b.model_.active_bank();
       int deep = kDepth - 1;
@@ -878,28 +798,9 @@ void Bench::test_parity() {
     // ===========================================================================
     // A flip in a valid shadow bank found before its swap
     // ===========================================================================
-    // Plan of a LOAD in cycle 0 of the next scrub crossing that takes S, from
-    // the alternation bit and the window, with no other change meanwhile
-    uint64_t next_shadow_scrub(uint32_t first, uint32_t last, uint64_t lead) const {
-      bool take_shadow = b.model_.parity().alternation;
-      uint64_t c0 = b.next_phase0();
-      uint32_t bx = (b.model_.bx() + 1) % kParityOrbit;
-      for (int n = 0; n < 4 * static_cast<int>(kParityOrbit); ++n, c0 += kPhases, bx = (bx + 1) % kParityOrbit) {
-        bool inside = first <= last ? bx >= first && bx <= last : bx >= first || bx <= last;
-        if (!inside) continue;
-        if (take_shadow && c0 >= b.cycle_ + lead) return c0;
-        take_shadow = !take_shadow;
-      }
-      throw std::logic_error("no scrub crossing of the shadow ahead");
-    }
-
     void test_shadow() {
       begin();
-      load(b.image_, kImageBase, "active model");
-      b.set_run(true);
-      b.start_stream();
-      run_for(10);
-      load(b.partner_image_, kPartnerBase, "shadow model");
+      b.load_with_shadow(kPartnerBase);
       int active = b.model_.active_bank();
       int shadow = 1 - active;
       b.swap_at(b.model_.orbit_count() + kFarOrbits);
@@ -927,11 +828,11 @@ void Bench::test_parity() {
       // cycle T_SCORE. Scrub crossings during the loads take the active bank.
       b.command(ETN_CTRL_ABORT);
       for (int round = 0; round < 2; ++round) {
-        LoadSpec spec = spec_of(round ? b.image_ : b.partner_image_, round ? kReloadBase : kShadowBase,
-                                round ? "LOAD with a scrub crossing of the shadow in flight"
-                                      : "LOAD in cycle 0 of a scrub crossing of the shadow");
-        stage_load(spec);
-        uint64_t c0 = next_shadow_scrub(4, kParityOrbit - 5, b.write_lag() + kWriteDelay + 4);
+        LoadSpec spec = b.spec_of(round ? b.image_ : b.partner_image_, round ? kReloadBase : kShadowBase,
+                                  round ? "LOAD with a scrub crossing of the shadow in flight"
+                                        : "LOAD in cycle 0 of a scrub crossing of the shadow");
+        b.stage_load(spec);
+        uint64_t c0 = b.next_shadow_scrub(kParityOrbit, 4, kParityOrbit - 5, b.write_lag() + kWriteDelay + 4, false);
         uint64_t w = c0 + (round ? 5 + b.pick(5) : 0);
         AxilWrite written = write_at(w, ETN_CTRL, (b.rw_[ETN_CTRL] & kCtrlRw) | ETN_CTRL_LOAD);
         uint64_t start = b.model_.milestones().load_start;
@@ -957,7 +858,7 @@ void Bench::test_parity() {
     // ===========================================================================
     void test_play() {
       begin();
-      load(b.image_, kImageBase, "model");
+      b.load_image(b.image_, kImageBase, "model");
       b.set_run(true);
       b.start_stream();
       // The window wraps and leaves out BX 1 only, so that both source
@@ -1011,11 +912,11 @@ void Bench::test_parity() {
     // ===========================================================================
     void test_swap_pass() {
       begin();
-      load(b.image_, kImageBase, "model A");
+      b.load_image(b.image_, kImageBase, "model A");
       b.set_run(true);
       b.start_stream();
       run_for(5);
-      load(b.partner_image_, kPartnerBase, "model B in the shadow");
+      b.load_image(b.partner_image_, kPartnerBase, "model B in the shadow");
       uint32_t window = ETN_SCRUB_EN | ETN_SCRUB_WINDOW(0, kParityOrbit / 2);
       b.write(ETN_SCRUB, window);
 
@@ -1047,14 +948,14 @@ void Bench::test_parity() {
       // bank A fails in every crossing after an injected reload, then B is
       // swapped in and A reloaded while its last crossings are in flight
       int failing = 1 - b.model_.active_bank();
-      LoadSpec injected_spec = spec_of(b.second_image_, kShadowBase, "injected reload of the shadow");
+      LoadSpec injected_spec = b.spec_of(b.second_image_, kShadowBase, "injected reload of the shadow");
       b.write(ETN_PARITY_INJECT, ETN_INJECT_ARM | ETN_INJECT(node_row_word(0, 0, 2, 0), 1u));
       b.load(injected_spec);
       swap_next();
       run_for(kParityOrbit / 2);
       if (b.model_.active_bank() != failing) b.fail("parity_swap_pass: the injected bank is not active");
-      LoadSpec clean = spec_of(b.image_, kReloadBase, "LOAD into the failing bank 20 cycles after the swap");
-      stage_load(clean);
+      LoadSpec clean = b.spec_of(b.image_, kReloadBase, "LOAD into the failing bank 20 cycles after the swap");
+      b.stage_load(clean);
       b.wait_until([&] { return b.model_.bx() + 12 < kParityOrbit; }, kParityOrbit * kPhases, "room before the boundary");
       b.swap_at(b.next_orbit());
       uint64_t boundary = b.next_boundary();
@@ -1109,7 +1010,7 @@ void Bench::test_parity() {
 
       // failures of both kinds, a pass and the capture, then a reset in a window
       b.write(ETN_PARITY_INJECT, ETN_INJECT_ARM | ETN_INJECT(node_row_word(kDepth - 1, 0, 4, 3), 3u));
-      load(b.second_image_, kShadowBase, "injected shadow");
+      b.load_image(b.second_image_, kShadowBase, "injected shadow");
       swap_next();
       uint32_t first = 10;
       uint32_t last = 30;
@@ -1149,7 +1050,7 @@ void Bench::test_parity() {
 
       // after the reset the steps start again from 0
       begin();
-      load(b.image_, kImageBase, "model after the reset");
+      b.load_image(b.image_, kImageBase, "model after the reset");
       b.set_run(true);
       b.start_stream();
       scrub_on(first, last);
@@ -1166,8 +1067,8 @@ void Bench::test_parity() {
       b.irq_check_ = true;
 
       // ARM kept by a LOAD that is ignored, taken by a PARAM load
-      load(b.image_, kImageBase, "clean model");
-      LoadSpec spec = spec_of(b.second_image_, kShadowBase, "load with a second LOAD and an injection written in it");
+      b.load_image(b.image_, kImageBase, "clean model");
+      LoadSpec spec = b.spec_of(b.second_image_, kShadowBase, "load with a second LOAD and an injection written in it");
       b.begin_load(spec);
       b.wait_until([&] { return b.mem_.loader_beats() >= 20; }, kLoadLimit, "first beats");
       uint32_t word = node_row_word(kDepth - 1, 0, 2, kPass / 2 + 1);
@@ -1178,7 +1079,7 @@ void Bench::test_parity() {
       b.command(ETN_CTRL_LOAD | ETN_CTRL_ABORT);
       b.idle(4);
       if (!(b.read(ETN_PARITY_INJECT) & ETN_INJECT_ARM)) b.fail("parity_inject: ARM cleared by a write of LOAD and ABORT");
-      LoadSpec param = spec_of(b.image_, kImageBase + 8, "PARAM load with ARM set");
+      LoadSpec param = b.spec_of(b.image_, kImageBase + 8, "PARAM load with ARM set");
       b.load(param);
       if (b.read(ETN_PARITY_INJECT) & ETN_INJECT_ARM) b.fail("parity_inject: ARM still set after a PARAM load");
 
@@ -1186,7 +1087,7 @@ void Bench::test_parity() {
       // lanes above ENGINES at the reduced builds must have no effect.
       arm(word, 0x5u | (ETN_ENGINES < 8 ? 0xFFu << ETN_ENGINES : 0u));
       b.set_run(false);
-      load(b.image_, kReloadBase, "injected load");
+      b.load_image(b.image_, kReloadBase, "injected load");
       b.wait_activation();
       if (b.read(ETN_PARITY_INJECT) & ETN_INJECT_ARM) b.fail("parity_inject: ARM still set after the injected load");
       int bank = b.model_.active_bank();
@@ -1205,7 +1106,7 @@ void Bench::test_parity() {
       // clear of ERR_PARITY written at every phase, each read back
       arm(node_row_word(0, 0, 1, 0), 1u);
       b.set_run(false);
-      load(b.second_image_, kShadowBase, "load with a level 0 row injected");
+      b.load_image(b.second_image_, kShadowBase, "load with a level 0 row injected");
       b.wait_activation();
       b.write(ETN_IRQ_ENABLE, ETN_IRQ_PERR);
       b.set_run(true);
@@ -1225,13 +1126,13 @@ void Bench::test_parity() {
       // the sticky bits of both banks at their commits
       arm(static_cast<uint32_t>(leaf_row_word(b.shape_) + 3), 0xFFu);
       b.set_run(false);
-      load(b.second_image_, kShadowBase, "load with a leaf row injected");
+      b.load_image(b.second_image_, kShadowBase, "load with a leaf row injected");
       b.wait_activation();
       b.set_run(true);
       run_for(kParityOrbit);
       read_parity(false);
       b.set_run(false);
-      load(b.image_, kImageBase, "clean reload of the injected bank");
+      b.load_image(b.image_, kImageBase, "clean reload of the injected bank");
       b.wait_activation();
       b.set_run(true);
       b.idle(4);
@@ -1263,7 +1164,7 @@ void Bench::test_parity() {
 
       // the first load, injected, targets bank 1 while crossings take bank 0
       arm(node_row_word(0, 0, 5, 0), 1u);
-      LoadSpec spec = spec_of(b.image_, kImageBase, "first load, injected");
+      LoadSpec spec = b.spec_of(b.image_, kImageBase, "first load, injected");
       b.begin_load(spec);
       while (b.load_running_) {
         if (b.axil_.reads_idle()) b.axil_.read(ETN_ERR_PARITY);
@@ -1279,7 +1180,7 @@ void Bench::test_parity() {
 
       // a load of the shadow: its bank is invalid and scrub crossings take A
       int active = b.model_.active_bank();
-      LoadSpec shadow = spec_of(b.partner_image_, kPartnerBase, "load of the shadow");
+      LoadSpec shadow = b.spec_of(b.partner_image_, kPartnerBase, "load of the shadow");
       uint64_t from = b.cycle_;
       b.load(shadow);
       settle();
@@ -1348,7 +1249,7 @@ void Bench::test_parity() {
 
     void test_window() {
       begin();
-      load(b.image_, kImageBase, "model");
+      b.load_image(b.image_, kImageBase, "model");
       b.set_run(true);
       b.start_stream();
       run_for(5);
@@ -1387,7 +1288,7 @@ void Bench::test_parity() {
       }
 
       // swap at BX 0 inside the wrapping window
-      load(b.partner_image_, kPartnerBase, "shadow model");
+      b.load_image(b.partner_image_, kPartnerBase, "shadow model");
       scrub_now(ETN_SCRUB_EN | ETN_SCRUB_WINDOW(kParityOrbit - 3, 2));
       uint32_t orbit = b.next_orbit();
       b.swap_at(orbit);
@@ -1436,7 +1337,7 @@ void Bench::test_parity() {
           b.fail("parity_window: " + std::string(find_reg(read->addr)->name) + " reads " + hex(read->rdata) + " after reset");
       scrub_writes.push_back({b.cycle_ - 1, 0});
       begin();
-      load(b.image_, kImageBase, "model after the reset");
+      b.load_image(b.image_, kImageBase, "model after the reset");
       b.set_run(true);
       b.start_stream();
       uint64_t relocked = b.cycle_;
@@ -1481,7 +1382,7 @@ void Bench::test_parity() {
         arm(word, static_cast<uint32_t>(1 + b.pick(255)));
       }
       if (b.chance(30)) b.set_run(false);
-      b.load(spec_of(*sources[b.pick(3)], bases[b.pick(4)], injected ? "random injected load" : "random load"));
+      b.load(b.spec_of(*sources[b.pick(3)], bases[b.pick(4)], injected ? "random injected load" : "random load"));
       if (b.model_.activating()) b.wait_activation();
       ++done[injected ? kInjectedLoads : kCleanLoads];
       b.write(ETN_IRQ_ENABLE, ETN_IRQ_PERR | ETN_IRQ_LOAD_DONE);
@@ -1499,7 +1400,7 @@ void Bench::test_parity() {
       begin();
       b.irq_check_ = true;
       check_trig = false;
-      load(b.image_, kImageBase, "first model");
+      b.load_image(b.image_, kImageBase, "first model");
       b.write(ETN_IRQ_ENABLE, ETN_IRQ_PERR | ETN_IRQ_LOAD_DONE);
       b.set_run(true);
       b.start_stream();
@@ -1554,7 +1455,7 @@ void Bench::test_parity() {
               ++done[kResets];
               begin();
               b.write(ETN_IRQ_ENABLE, ETN_IRQ_PERR | ETN_IRQ_LOAD_DONE);
-              load(b.image_, kImageBase, "model after a reset");
+              b.load_image(b.image_, kImageBase, "model after a reset");
               b.set_run(true);
               b.start_stream();
             } else {
@@ -1884,7 +1785,7 @@ void Bench::test_parity() {
 
     void test_live() {
       begin();
-      load(b.image_, kImageBase, "model");
+      b.load_image(b.image_, kImageBase, "model");
       int bank = b.model_.active_bank();
       hold_reads();
       live = true;

@@ -54,12 +54,7 @@ void Bench::test_saturate() {
   // A clear written in cycle w and a read of the counter accepted in w + 2,
   // both placed while the port is otherwise idle
   auto clear_and_read = [&](uint64_t w, Watched& counter) {
-    uint64_t lag = write_lag() + kWriteDelay;
-    wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
-    if (w < cycle_ + lag) throw std::logic_error("clear for cycle " + std::to_string(w) + " issued too late");
-    wait_until([&] { return cycle_ + lag == w; }, w - cycle_, "write cycle");
-    WriteHandle clear = axil_.write(counter.addr, 0, 0xF, 0, 0);
-    clear->b_hold = 0;
+    WriteHandle clear = write_in(w, counter.addr, 0);
     wait_until([&] { return cycle_ == w + 2; }, kAccessLimit, "read cycle");
     ReadHandle handle = axil_.read(counter.addr, 0);
     handle->r_hold = 0;
