@@ -88,6 +88,9 @@ switch -- $design {
     # ABORT from the register flops to the done, error and commit pulses:
     # registers 1250, loader 750, registers or event input 500
     unit_budget output {csr_load_done csr_load_err model_bank_commit}     500
+    # LOAD from the register flops to the injection take that clears ARM:
+    # registers 1250, loader 750, registers 500
+    unit_budget output csr_inject_take                                     500
     # bank being read, used in the same cycle: loader 1250 or registers 500,
     # event input 415 or 1165, loader 835
     unit_budget input  model_bank_reading*                                 1665
@@ -128,7 +131,7 @@ switch -- $design {
     unit_budget input  {csr_orbit* csr_bx*}                               1750
     unit_budget input  csr_play_busy                                       1300
     unit_budget input  csr_play_src                                        1800
-    unit_budget input  {csr_load_done csr_load_err}                        2000
+    unit_budget input  {csr_load_done csr_load_err csr_inject_take}        2000
   }
   etn_spy {
     unit_budget input  axi_awready                                         500
