@@ -88,8 +88,9 @@ switch -- $design {
     # ABORT from the register flops to the done, error and commit pulses:
     # registers 1250, loader 750, registers or event input 500
     unit_budget output {csr_load_done csr_load_err model_bank_commit}     500
-    # LOAD from the register flops to the injection take that clears ARM:
-    # registers 1250, loader 750, registers 500
+    # LOAD from the register flops, or the pending swap from the event input,
+    # to the injection take that clears ARM: registers or event input 1250,
+    # loader 750, registers 500
     unit_budget output csr_inject_take                                     500
     # bank being read, used in the same cycle: loader 1250 or registers 500,
     # event input 415 or 1165, loader 835
