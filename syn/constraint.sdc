@@ -115,6 +115,9 @@ switch -- $design {
     # BX and orbit counts follow the orbit length: registers 500, event input
     # 1250, registers 750
     unit_budget input  csr_orbit_len*                                      500
+    # scrub window to the scrub decision and the bank being read by the
+    # loader: registers 500, event input 1165, loader 835
+    unit_budget input  {csr_scrub_en csr_scrub_first* csr_scrub_last*}    500
     unit_budget output {csr_orbit* csr_bx*}                               750
     unit_budget input  play_source                                         700
     unit_budget output play_take                                           950
@@ -129,6 +132,7 @@ switch -- $design {
   }
   etn_regs {
     unit_budget output {csr_orbit_len* csr_play_en csr_play_lines* csr_play_frames*} 2000
+    unit_budget output {csr_scrub_en csr_scrub_first* csr_scrub_last*}    2000
     unit_budget input  {csr_orbit* csr_bx*}                               1750
     unit_budget input  csr_play_busy                                       1300
     unit_budget input  csr_play_src                                        1800
