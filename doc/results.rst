@@ -129,15 +129,29 @@ event input        playback source select to the line take  playback 700, event 
 event input        ORBIT_LEN or the loader's bank valid     registers 500 or loader 1,250,
                    flags to the banks being read, which     event input 1,165 or 415, loader
                    the loader uses in the same cycle        835
+event input        SCRUB window to the scrub decision and   registers 500, event input 1,165,
+                   the banks being read, which the loader   loader 835
+                   uses in the same cycle
 model loader       ABORT from the register flops to the     registers 1,250, loader 750,
                    load-done, load-error and commit pulses  registers or event input 500
+model loader       LOAD from the register flops, or the     registers or event input 1,250,
+                   pending swap, to the injection take      loader 750, registers 500
+                   that clears PARITY_INJECT.ARM
 playback           frame start to the source flag           event input 1,550, playback 250,
                                                             registers 700
 playback           enable and frame settings to the busy    registers 500, playback 800,
                    and source flags                         registers 1,200
 =================  =======================================  ===================================
 
-The AXI4-Lite subordinate registers every write and the event input
+The two rows of parity scrubbing were added after the first layouts of
+the event input and the loader on its RTL failed on these paths with the
+default split (-124.3 ps and -116.5 ps at WC), and the synthesized units of
+this version (event input, binning over its lane blocks, bin banks, engine,
+score reduction, decision, latency sequencer, loader and registers) were
+then searched again for paths from an input to an output by
+syn/through_paths.tcl, run through the flow's ``run`` target on each
+``1_synth.odb``. It found no others apart from those of ``rst_n``. The
+AXI4-Lite subordinate registers every write and the event input
 registers the orbit marker at its pin, so no path starts at the AXI4-Lite
 or orbit pins and passes through a unit. The playback frame start keeps its
 earlier split of 250 ps in playback, although it now leaves the event input
