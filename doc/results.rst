@@ -126,9 +126,10 @@ event input        ORBIT_LEN to the BX and orbit counts     registers 500, event
                    read by the registers                    registers 750
 event input        playback source select to the line take  playback 700, event input 850,
                                                             playback 950
-event input        ORBIT_LEN or the loader's bank valid     registers 500 or loader 1,250,
-                   flags to the banks being read, which     event input 1,165 or 415, loader
-                   the loader uses in the same cycle        835
+event input        ORBIT_LEN, or the loader's bank valid    registers 500 or loader 1,250,
+                   flags and busy flag, to the banks being  event input 1,165 or 415, loader
+                   read, which the loader uses in the same  835
+                   cycle
 event input        SCRUB window to the scrub decision and   registers 500, event input 1,165,
                    the banks being read, which the loader   loader 835
                    uses in the same cycle

@@ -122,9 +122,9 @@ switch -- $design {
     unit_budget input  play_source                                         700
     unit_budget output play_take                                           950
     unit_budget output play_start                                          950
-    # loader's bank valid flags or the orbit length to the bank being read by
-    # the loader: loader 1250 or registers 500, event input 415 or 1165,
-    # loader 835
+    # loader's bank valid and busy flags or the orbit length to the bank
+    # being read by the loader: loader 1250 or registers 500, event input 415
+    # or 1165, loader 835
     unit_budget output model_bank_reading*                                 835
     # commit pulse after the loader's ABORT gate: registers 1250, loader 750,
     # event input 500
