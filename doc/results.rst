@@ -460,23 +460,28 @@ own build and at F16_E4_D4_C1, outside CI. The random bank run starts
 loads, aborts, SWAP_ORBIT writes, swaps, RUN changes and resets at cycles
 where they meet, checks every word and every STATUS and IRQ_STATUS read
 against the reference model, and fails unless each of its 23 kinds of action
-occurred. Its sweep on the RTL of this version is given in the following
-table. It was run by
+occurred. Its sweeps are given in the following table. On the RTL of
+commit 4c17e29 it was run by
 ``make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'``,
 which runs bank_random_f16 twice at F16_E4_D4_C1, once as its own build and
-once as the named one.
+once as the named one. On the RTL of this version it was run at the own
+build of each line only, by
+``make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS=own``.
 
-================  ===============  =======  =============  ============  ==================
-Line              Build            Seeds    Words checked  Runs passing  Last kind first at
-================  ===============  =======  =============  ============  ==================
-bank_random       F64_E16_D6_C4    1 to 50        974,522  50 of 50      crossing 13,425
-bank_random       F16_E4_D4_C1     1 to 50        946,683  50 of 50      crossing 2,741
-bank_random_f16   F16_E4_D4_C1     1 to 50        946,683  50 of 50      crossing 2,741
-================  ===============  =======  =============  ============  ==================
+=============  ================  ===============  =======  =============  ============  ==================
+RTL            Line              Build            Seeds    Words checked  Runs passing  Last kind first at
+=============  ================  ===============  =======  =============  ============  ==================
+4c17e29        bank_random       F64_E16_D6_C4    1 to 50        974,522  50 of 50      crossing 13,425
+4c17e29        bank_random       F16_E4_D4_C1     1 to 50        946,683  50 of 50      crossing 2,741
+4c17e29        bank_random_f16   F16_E4_D4_C1     1 to 50        946,683  50 of 50      crossing 2,741
+this version   bank_random       F64_E16_D6_C4    1 to 50        974,541  50 of 50      crossing 13,425
+this version   bank_random_f16   F16_E4_D4_C1     1 to 50        946,702  50 of 50      crossing 2,741
+=============  ================  ===============  =======  =============  ============  ==================
 
 Each run lasts 20,000 crossings and goes on to at most 60,000 until every
-kind has occurred. That sweep was run on the RTL of commit 4c17e29, before
-parity scrubbing.
+kind has occurred. Each line checked 19 more words on this RTL than on that
+of commit 4c17e29. The logs of the earlier sweep were not kept, so the runs
+that differ were not found.
 
 The random parity run flips node words of the shadow, loads with and without
 PARITY_INJECT, and changes scrub windows, swaps, clears, RUN and resets at
@@ -500,8 +505,31 @@ A first sweep, with runs of exactly 20,000 crossings, failed 11 of 150 runs
 (10 at F64_E16_D6_C4) because no reset had occurred, since a load takes about
 a thousand crossings there. Every word of those runs was right.
 
-The other random lines of the test list have not been swept on the RTL of
-this version, and run at seed 11 in ``make test``. Seeds that failed in
+The other random lines were swept on the RTL of this version by
+``make sweep SEEDS=1-50 SWEEP_RUNS='^long_random$' SWEEP_BUILDS='own F16_E4_D4_C1'``
+and ``make sweep SEEDS=1-50 SWEEP_RUNS='^(all_at_once|ties_gen|errors_gen)$'``,
+with the results given in the following table.
+
+=============  ===============  =======  =============  ============  ================
+Line           Build            Seeds    Words checked  Runs passing  Longest run
+=============  ===============  =======  =============  ============  ================
+long_random    F64_E16_D6_C4    1 to 50      1,027,086  48 of 50      22,138 crossings
+long_random    F16_E4_D4_C1     1 to 50      1,006,035  50 of 50      20,403 crossings
+all_at_once    F64_E16_D6_C4    1 to 50      1,004,907  50 of 50      209,742 cycles
+ties_gen       F64_E16_D6_C4    1 to 50        150,950  50 of 50      33,967 cycles
+errors_gen     F64_E16_D6_C4    1 to 50        150,950  50 of 50      33,967 cycles
+=============  ===============  =======  =============  ============  ================
+
+Every word of every run was right. The two failing runs of long_random, seeds
+12 and 43 at F64_E16_D6_C4, drew no event error and no orbit fault among
+their 23 to 51 actions, because a load takes thousands of cycles at that
+build, and failed their check that each of the seven kinds occurred. The run
+now goes on past its 20,000 crossings, to at most 60,000, until every kind
+has occurred. With that change seeds 11, 12 and 43 pass at F64_E16_D6_C4
+(20,059, 29,150 and 24,471 words, seed 11 unchanged), and the sweep of 50
+seeds has not been repeated. ties_gen and errors_gen check the same number
+of words because both release one word per crossing over 3,000 crossings,
+and their score files differ. Seeds that failed in
 earlier sweeps are pinned as lines of their own in the test list and run in
 ``make test SEED=11`` with the rest.
 
