@@ -132,7 +132,7 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Load of the shadow bank at full trigger rate with a full-mode spy | no word wrong or masked, no crossing lost | none, load in 7,501 cycles against 3,571 with no crossing in flight (F64_E16_D6_C4) and in 635 cycles against 579 (F16_E4_D4_C1) | `make test SEED=11` (shadow_load, shadow_load_f16) |
 | LOAD one cycle after a swap, read latency 1 | no write into a bank a crossing in flight is tagged with | none (bound checker), wait of 41 cycles (F64_E16_D6_C4) and 37 cycles (F16_E4_D4_C1), first read in cycle s + 1 | `make test SEED=11` (load_after_swap, load_after_swap_f16) |
 | Refusals, cancellations and one-cycle meetings of the bank control | every one at its cycle | every case of the interface specification, sections 12.5 and 12.6, that can occur | `make test SEED=11` (refusals_f16, refusal_cycles_f16, meetings_f16, reset_boundary, reset_boundary_f16, first_load_f16, reload_run_clear_f16, shadow_slverr_f16, play_swap_f16) |
-| Random loads, aborts, swaps, RUN changes and resets at overlapping cycles | every word and every register outcome right, every kind of action in every run | on the RTL of commit 4c17e29, before parity scrubbing: 150 of 150 runs (50 seeds of bank_random at F64_E16_D6_C4, 974,522 words, and 50 seeds of bank_random and of bank_random_f16 at F16_E4_D4_C1, 946,683 words each), all 23 kinds of action in every run | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
+| Random loads, aborts, swaps, RUN changes and resets at overlapping cycles | every word and every register outcome right, every kind of action in every run | 100 of 100 runs on the RTL of this version (50 seeds of bank_random at F64_E16_D6_C4, 974,541 words, and of bank_random_f16 at F16_E4_D4_C1, 946,702 words), all 23 kinds of action in every run | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS=own` |
 | Parity failure of a flipped node word at every level, in several engines and slots of both banks | PERR in exactly the classes of the slot, only those trigger bits masked, every other class exact | every word right, each flip read by event crossings, and words with and without PERR in each round, at F64_E16_D6_C4, F16_E4_D4_C1, F32_E5_D5_C2 and F64_E16_D8_C4 (1,682, 1,383, 1,461 and 2,482 crossings) | `make test SEED=11` (parity_flip, parity_flip_f16, parity_flip_f32, parity_flip_d8) |
 | Scrubbing of node rows that no event reads | found within one pass of the bank | every flip found in the first pass at the four builds above and at F64_E4_D4_C4 (DEPTH 4), with its capture | `make test SEED=11` (parity_scrub, parity_scrub_f16, parity_scrub_f32, parity_scrub_d8, parity_scrub_f64_e4) |
 | Shadow bank, playback in the window, swaps in a pass, reset, injection, invalid banks and windows | every word and register read as the model gives | every case of the test plan, section 9.2, at F16_E4_D4_C1, and every meeting point of the interface specification, section 13.6, hit | `make test SEED=11` (parity_shadow_f16, parity_play_f16, parity_swap_pass_f16, parity_reset_f16, parity_inject_f16, parity_invalid_f16, parity_window_f16) |
@@ -184,7 +184,7 @@ again, the first item below. Each row gives an open item and its reason.
 | ERR_PLAY and the PLAY_ERR bit of a read error are compared within a window (2 and 10 cycles), and LOAD_DONE and LOAD_ERR after each load and in abort_commit_f16, not in every IRQ_STATUS read. | The specification gives ERR_PLAY and PLAY_ERR no exact counting cycle. |
 | The eighteen test lines that run fixed event files and images were not swept over seeds. | There the seed moves only the lock phase, the AXI4-Lite timing and idle-lane noise. |
 | play_toggle cannot run at F16_E4_D4_C1. | It waits for 4 playback reads in flight, which needs the whole 32-line buffer at 8 lines a read. |
-| The random lines of the test list other than parity_random have not been swept over seeds on the RTL of this version, and bank_random was swept on the RTL of commit 4c17e29, before parity scrubbing. | Only the parity random runs were swept on this RTL, so the others run at seed 11 and at the seeds pinned in the test list. |
+| long_random was swept over 50 seeds at F64_E16_D6_C4 and F16_E4_D4_C1 before it was made to run on until every kind of action has occurred, and since then it has run at seeds 11, 12 and 43 at F64_E16_D6_C4 only. | Seeds 12 and 43 had failed the sweep because no event error or no orbit fault was drawn in a run of 20,000 crossings. Every word of the sweep was right (Etna-BDT measured results, section 5.2). |
 | The reset-from-X check of the unit netlists runs without delays. | No SDF is annotated in its Icarus runs. |
 | `etn_engine` and `etn_bin_lane` are not checked from X. | Neither has a control output. |
 | m10 and m11 are waived as equivalent by a written argument, which was read again against this loader. | The eqy run did not complete. |
