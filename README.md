@@ -137,6 +137,10 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Scrubbing of node rows that no event reads | found within one pass of the bank | every flip found in the first pass at the four builds above and at F64_E4_D4_C4 (DEPTH 4), with its capture | `make test SEED=11` (parity_scrub, parity_scrub_f16, parity_scrub_f32, parity_scrub_d8, parity_scrub_f64_e4) |
 | Shadow bank, playback in the window, swaps in a pass, reset, injection, invalid banks and windows | every word and register read as the model gives | every case of the test plan, section 9.2, at F16_E4_D4_C1, and every meeting point of the interface specification, section 13.6, hit | `make test SEED=11` (parity_shadow_f16, parity_play_f16, parity_swap_pass_f16, parity_reset_f16, parity_inject_f16, parity_invalid_f16, parity_window_f16) |
 | PERR in runs without a flip or an injection | never | never, in every other run of the list | `make test SEED=11` |
+| Flips of the active bank under traffic | every word and register read as the model gives, a crossing in flight at the flip with either outcome in the class of the node | every word right, 51 and 50 flips with their restores at F64_E16_D6_C4 and F16_E4_D4_C1 (1,305 and 1,276 words), and seeds 1 to 10 of both | `make test SEED=11` (parity_live, parity_live_f16) |
+| A PERR class at prescale, a scrub crossing beside a refused LOAD, a slot of a class at or above CLASSES | as the interface specification, sections 5.4, 13.1, 13.2 and 13.4, gives | every word and register read right at F16_E4_D4_C1 and F32_E5_D5_C2, and each case reached | `make test SEED=11` (parity_edge_prescale_f16, parity_edge_busy_f16, parity_edge_class_f32, parity_edge_class_f16) |
+| Parity registers in the first cycle after reset and on both sides of each one-cycle edge, and the spy line of a scrub crossing | as the interface specification, sections 13.2 to 13.6, gives | every placed read right at F16_E4_D4_C1 (7 resets, edges of SCRUB_PASS, SCRUB_STEP, PARITY_INJECT and STATUS.PERRb, spy lines in full and scores mode) | `make test SEED=11` (parity_cycle_reset_f16, parity_cycle_alternation_f16, parity_cycle_pass_f16, parity_cycle_commit_f16, parity_cycle_load_f16, parity_cycle_spy_full_f16, parity_cycle_spy_scores_f16) |
+| ERR_PARITY and ERR_STRAY past 65,535 | held at 65,535 until cleared | both read 65,535 for more than 1,000 further errors, 1 after a clear in the cycle after an increment and 0 after one in the cycle after that | `make test SEED=11` (saturate_f16) |
 | Random flips, injections, scrub windows, loads, swaps and resets | every word and register outcome right, every kind of action in every run | 150 of 150 runs (50 seeds of parity_random at F64_E16_D6_C4, 1,102,023 words, and of parity_random and parity_random_f16 at F16_E4_D4_C1, 987,251 words each), every kind of action in every run, up to 53,666 crossings | `make sweep SEEDS=1-50 SWEEP_RUNS='^parity_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
 | Cells of parity per engine | about 120 | 88 more per engine in the whole build (1,803 for one engine), 129 more for the engine synthesized alone (1,691 to 1,820) | `make synth`, and the flow's synthesis of `ETN_UNIT=engine` |
 | Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,362 of 1,363 (99.9 %), branches 709 of 711 (99.7 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; missed are the line and arm of the saturation of an error count at its commit, and one arm of the constant function err_offset of etn_regs, which Verilator instruments but folds into its constant calls; checkers apart 650 of 650 lines, 296 of 297 branches | `make coverage` |
