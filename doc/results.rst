@@ -194,46 +194,56 @@ maximum delay.
 3.2 Units
 ---------
 
-Every layout of this section is of the RTL of commit 4c17e29, release 1.1,
-before parity scrubbing. Of the units that parity scrubbing changed, none
-has been laid out on the RTL of this version. The event
-input, the registers, score reduction, the decision and the latency
-sequencer were laid out by ``make pnr`` on that RTL with the config and SDC
-of release 1.1. The bin lane, bin banks, engine, model loader, spy, playback
-and AXI4 port were laid out at commit b05c6b2, whose RTL of these units is
-the same, and were not laid out again. Since that commit their SDC rows were
-only removed or eased (the loader's LOAD and ABORT inputs went from 1,700 ps
-of input delay to the default 1,250 ps), and the flow no longer buffers
-wires that only pass a net between module ports (``SYNTH_INSBUF``).
+The units that parity scrubbing changed were laid out by ``make pnr`` on the
+RTL of this version, release 1.2: the event input, the bin banks, the
+engine, score reduction, the decision, the latency sequencer, the model
+loader and the registers, and binning over its lane blocks (section 3.4).
+The event input, the loader and the registers were laid out with the budget
+rows of section 2 for the paths that parity scrubbing added. Their first
+layouts without those rows, the event input at -124.3 ps and the loader at
+-116.5 ps of WC setup on those paths, are not given below.
 
-The layouts shared one 8-core machine of 24 GB with other layouts and test
-builds, so the minutes below are longer than on an idle machine, and
-layouts whose routing would not fit in memory were paused or stopped and
-then resumed from their global routing (``PNR_RESUME=1``). Detailed routing
-of the engine peaked at 12.1 GB, of the bin banks at 7.3 GB, of the event
-input at 3.6 GB and of every other unit at 4.5 GB or less.
+The bin lane, spy, playback and AXI4 port keep their layouts of commit
+b05c6b2, whose RTL of these units is that of commit 4c17e29. Their own files
+did not change with parity scrubbing, but the package and interfaces they
+use did. Their netlists from the flow's synthesis step of ``make pnr``
+(``ETN_UNIT=name`` with the target ``synth``) were compared at this version
+and at commit 4c17e29. The netlists of the lane, playback and AXI4 port are
+the same files. The spy netlist differs only in two new inputs that no cell
+reads, the width of its metadata input and the index of the one metadata
+bit it reads. The cell counts of each pair are equal type by type. Each pair
+was also proved equivalent from a reset state of zero by a miter built in
+Yosys, with the RAM macros and clock gates cut out as black boxes, and ABC's
+``dprove``. These comparisons were run by hand, not by a make target.
 
-The size of each layout is given in the following table. Core area is the
-cell area over the utilization that the flow reports. Minutes is the total of
-the flow's own stage times, pauses included, and a routing that was stopped
-is not counted.
+The layouts shared one 8-core machine of 24 GB with other layouts, test
+runs and seed sweeps, so the minutes below are longer than on an idle
+machine. Detailed routing of the engine was stopped twice when the machine
+ran out of memory, and routing of the loader, the registers and binning
+was stopped once to leave memory to the engine. Each was resumed from its global
+routing (``PNR_RESUME=1``), and the minutes below do not count a routing
+that was stopped.
 
-================  =====  ======  ========  ============  =======  ========
-Unit              Cells  Macros  Core um2  Hold buffers  Minutes  make pnr
-================  =====  ======  ========  ============  =======  ========
-etn_event_in      2,280       3     6,160             7       41  PASS
-etn_bin_lane        907       8    35,193            52       44  PASS
-etn_bin_bank      7,864       0    10,785             0       78  PASS
-etn_engine        5,638      13    44,104           238       80  PASS
-etn_score_reduce  2,340       3     3,611             0       27  PASS
-etn_decision      1,755       3     3,481             0       25  PASS
-etn_latency_seq     486       3     3,710             2       16  PASS
-etn_model_loader  4,443       0     2,015            13       71  PASS
-etn_axi_port      1,630       0       564             0       25  PASS
-etn_spy           5,869       9     8,559           174       50  PASS
-etn_playback      3,010       4     9,950           140       50  PASS
-etn_regs          4,204       2     2,419            18      114  PASS
-================  =====  ======  ========  ============  =======  ========
+The size of each layout is given in the following table, with the commit
+of the RTL it was made from. Core area is the cell area over the utilization
+that the flow reports. Minutes is the total of the flow's own stage times.
+
+================  =====  ======  ========  ============  =======  ========  ============
+Unit              Cells  Macros  Core um2  Hold buffers  Minutes  make pnr  RTL
+================  =====  ======  ========  ============  =======  ========  ============
+etn_event_in      2,668       3     6,640            34       18  PASS      this version
+etn_bin_lane        907       8    35,193            52       44  PASS      b05c6b2
+etn_bin_bank      7,947       0    10,938             0      117  PASS      this version
+etn_engine        5,780      13    44,183           224      118  PASS      this version
+etn_score_reduce  2,426       3     3,667             0       48  PASS      this version
+etn_decision      1,873       3     3,544             0       45  PASS      this version
+etn_latency_seq     486       3     3,710             2       43  PASS      this version
+etn_model_loader  4,705       0     2,079             0       25  PASS      this version
+etn_axi_port      1,630       0       564             0       25  PASS      b05c6b2
+etn_spy           5,869       9     8,559           174       50  PASS      b05c6b2
+etn_playback      3,010       4     9,950           140       50  PASS      b05c6b2
+etn_regs          4,651       2     2,574            17       76  PASS      this version
+================  =====  ======  ========  ============  =======  ========  ============
 
 The timing of each layout is given in the following table. Slack is in ps
 after clock tree synthesis with extracted parasitics. The insertion delay and
@@ -243,41 +253,42 @@ SDC's figure of 200 ps.
 ================  ========  =======  ========  =======  =============  =============  ====
 Unit              WC setup  WC hold  BC setup  BC hold  Insertion min  Insertion max  Skew
 ================  ========  =======  ========  =======  =============  =============  ====
-etn_event_in        +108.1    +65.2    +272.2    +13.9             88            232   145
+etn_event_in         +13.0    +53.4    +230.2    +28.2             96            216   120
 etn_bin_lane        +675.9    +61.0    +927.2    +25.6             97            230   133
-etn_bin_bank        +513.0    +93.9    +916.3    +44.7            125            272   147
-etn_engine          +305.4    +82.5    +690.5    +19.7            130            253   123
-etn_score_reduce    +146.7    +64.2    +640.5    +30.7             61            129    68
-etn_decision        +587.8    +68.6    +853.4    +54.2            103            244   141
-etn_latency_seq     +848.9   +123.7    +931.0    +36.0             39             94    55
-etn_model_loader     +36.9    +45.3    +228.7    +19.7             86            219   134
+etn_bin_bank        +523.0    +87.7    +909.5    +47.9            126            270   144
+etn_engine          +386.9    +75.3    +727.3    +21.7            131            253   122
+etn_score_reduce    +139.0    +64.9    +640.1    +32.4             63            137    73
+etn_decision        +691.5    +74.4    +906.9    +52.9             99            249   150
+etn_latency_seq     +850.0   +121.8    +932.6    +36.0             39             94    55
+etn_model_loader     +25.7    +53.4    +454.2    +25.8             86            198   112
 etn_axi_port         +49.2   +103.3    +172.3    +40.0             56            123    67
 etn_spy             +198.6   +101.4    +354.6    +20.0             80            175    95
 etn_playback         +52.5    +53.6    +130.7    +15.1            130            289   159
-etn_regs            +330.3    +85.0    +375.1    +25.9            103            245   143
+etn_regs            +311.5    +78.5    +386.4    +36.1            103            255   152
 ================  ========  =======  ========  =======  =============  =============  ====
 
 The engine's 13 RAMs are placed on the power strap slots by
 syn/engine_macros.tcl, because the macro placer left one of them off the
 power grid (PDN-0233). The worst WC setup path of the engine starts at the
-input port ``bank_level_bins[1949]``, which carries 1,250 ps of input delay,
+input port ``bank_level_bins[2030]``, which carries 1,250 ps of input delay,
 and runs through the level-4 bin select and the compare to the address pin
-``addr_in[0]`` of the bank-1 level-5 node RAM (fakeram_512x8), with +305.4 ps
-of slack.
+``addr_in[0]`` of the bank-1 level-5 node RAM (fakeram_512x8), with +386.9 ps
+of slack. The parity check and the forced branch of the level are not on it.
 
-The three units with register files at 70 um had no room for their macros
-and halos in a core at 30 % utilization (MPL-0003, MPL-0065), which the
-first attempt of each stopped on. The tightest hold of these layouts is the
-event input's +13.9 ps at BC, from ``timebase_xseq[0]`` into the write
-address of its event buffer. The minimum insertion delay of the latency
+The tightest setup of these layouts is the event input's +13.0 ps at WC,
+from the loader's bank valid flag ``model_bank_valid[0]`` to the output
+``model_bank_reading[1]``, which has 415 ps of the period (section 2). The
+tightest hold among the layouts of this version is the engine's +21.7 ps at
+BC. The minimum insertion delay of the latency
 sequencer (39 ps) and of score reduction (61 ps) is further below the SDC's
 200 ps than the 110 ps that syn/constraint.sdc assumes for hold at the
 ports, and hold still passes in both with extracted parasitics.
 
 The counter register files of etn_regs are written and read every cycle
 (the write enable, write mask and one read enable are tied high). Their
-worst figures in the routed layout, from OpenSTA with extracted parasitics,
-are given in the following table in ps. The flat 50 ps hold time of the
+worst figures in the routed layout of release 1.1, from OpenSTA with
+extracted parasitics, are given in the following table in ps. They were not
+measured again on the layout of this version. The flat 50 ps hold time of the
 platform's register-file model sets the hold figures, so a real register
 file would move them.
 
@@ -336,21 +347,23 @@ with the flow's own tree and with the lane insertion delay ignored, stopped
 in the hold repair after clock tree synthesis with 3,637 and 3,641 hold
 buffers and -285.3 and -331.7 ps of hold left.
 
-The figures of both layouts are given in the following table. They were
-measured on the RTL of commit 4c17e29.
+The figures of both layouts are given in the following table, measured on
+the RTL of this version. The lane block is that of release 1.1 in its
+figures, because the lane did not change, and etn_binning was laid out
+again over it.
 
 ===========================  ===============  ===================
 Figure                       Lane block       etn_binning
 ===========================  ===============  ===================
-Standard cells                           880                1,368
+Standard cells                           880                1,463
 Macros                                     8  8 lane blocks, 4 RAMs
-Design area, utilization     4,870 um2, 39 %  122,648 um2, 72 %
+Design area, utilization     4,870 um2, 39 %  122,670 um2, 72 %
 Router DRC violations                      0                    0
-WC setup, hold (ps)          +710.5, +71.7    +321.6, +5.7
-BC setup, hold (ps)          +921.8, +32.3    +532.1, +11.8
-Hold buffers                              27                  159
-Clock insertion, skew (ps)   80 to 206, 125   108 to 209, 101
-Flow minutes, peak memory    28.6, 3.4 GB     47.4, 6.5 GB
+WC setup, hold (ps)          +710.5, +71.7    +357.7, +19.4
+BC setup, hold (ps)          +921.8, +32.3    +531.7, +9.4
+Hold buffers                              27                  136
+Clock insertion, skew (ps)   80 to 206, 125   110 to 211, 101
+Flow minutes, peak memory    28.6, 3.4 GB     35.5, 6.7 GB
 ===========================  ===============  ===================
 
 With extracted parasitics the lane clock pins see the clock 95 to 240 ps
@@ -415,16 +428,18 @@ or be known where no value is given. A unit with no routed netlist fails the
 target, and ``GATE_STAGE=synth`` takes the synthesized netlists instead. The
 runs have no SDF annotation.
 
-The results of ``make gate-units`` on the netlists of the layouts of
-section 3.2 are given in the following table. The event input, the
-registers, score reduction, the decision and the latency sequencer were run
-on their layouts of this version, and the bin banks, model loader, spy,
-playback and AXI4 port on their layouts of commit b05c6b2.
+The results of ``make gate-units`` on the netlists of the layouts of this
+version (section 3.2) are given in the following table, with the whole
+binning unit over its lane blocks run by ``dv/gate/run_gate_units.py
+--netlist`` on the routed netlists of binning and the lane joined. The spy,
+playback and AXI4 port passed on their layouts of commit b05c6b2 in release
+1.1, and those layouts were not run again. The parity outputs of the
+decision, loader and registers were added to dv/gate/unit_controls.txt.
 
 =====================================  ========================
 Figure                                 Value
 =====================================  ========================
-Units passing                          10 of 10
+Units passing                          7 of 7, and binning (200 checks)
 Cycles per unit                        108
 Units with no reset or control output  etn_bin_lane, etn_engine
 =====================================  ========================
@@ -437,14 +452,14 @@ Units with no reset or control output  etn_bin_lane, etn_engine
 
 ``make test SEED=11`` compares the reads of the error counters, INPUT_ERR,
 ORBIT_ERR and IRQ_STATUS with the reference model at their counting cycle.
-The reads compared in its 196 runs, summed from the runs' own counts, are
+The reads compared in its 210 runs, summed from the runs' own counts, are
 given in the following table.
 
 ===================  ======
 Reads compared        Count
 ===================  ======
-error counter reads  14,655
-IRQ_STATUS reads     21,921
+error counter reads  17,076
+IRQ_STATUS reads     22,188
 ===================  ======
 
 ERR_PLAY and the PLAY_ERR bit of a read error are compared within a window
@@ -538,22 +553,22 @@ earlier sweeps are pinned as lines of their own in the test list and run in
 
 ``bash .ci/run`` was run on a clean clone with an empty HOME on 8 cores. Its
 targets ran side by side (coverage after test) and took the wall and CPU
-times given in the following table. The last minutes of the binning layout
-ran beside it.
+times given in the following table. Four layouts ran beside it, so its wall
+times are longer than on an idle machine.
 
 ============================  ======  ======
 Target                        Wall s  CPU s
 ============================  ======  ======
-lint                             348     156
-elab                              73      30
-test                           1,389   3,248
+lint                             365     143
+elab                              81      29
+test                           2,983   3,406
 coverage                           5       5
-formal                         1,346   2,666
-mutants                        1,735   5,193
-whole run, installs included   1,769  11,331
+formal                         1,903   2,548
+mutants                        2,353   5,001
+whole run, installs included   3,016  11,159
 ============================  ======  ======
 
 Test runs the list once on coverage builds, and coverage reads those counts.
 Every planted fault runs against a unit testbench or a run at F16_E4_D4_C1 or
 F32_E5_D5_C2 with its compiles cached, and the default build is compiled
-once. The equivalence proof of m01 (1,734 s) sets the wall time of mutants.
+once. The equivalence proof of m01 (2,351 s in this run) sets the wall time of mutants.
