@@ -116,7 +116,7 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Latency of every word, every test | exactly 90 cycles | 90 to 90 cycles in all 196 runs | `make test SEED=11` |
+| Latency of every word, every test | exactly 90 cycles | 90 to 90 cycles in all 210 runs | `make test SEED=11` |
 | Events accepted | one every crossing | one word per crossing in every run, spy and playback runs included | `make test SEED=11` |
 | Full spy capture, responses at 400 ns | no truncated or skipped frame | none in 124 frames (15 rings of 8), 9.12 write beats per crossing, also with AWREADY waiting for WVALID or for WLAST and with WREADY waiting for the AW | `make test SEED=11` (spy_full_rate, spy_wfirst, spy_wlast, spy_afirst) |
 | Playback, contiguous lines at 400 ns | no lost crossing | 0 playmiss | `make test SEED=11` (play_contig) |
@@ -126,7 +126,7 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Loader reads outstanding beside playback | at most 2 | at most 2 in every playback run | `make test SEED=11` |
 | Playback with a full-mode spy and a second load, backpressure on every channel | every word right, no lost crossing | 20,096 words, 0 playmiss, load in 24,727 cycles | `make test SEED=11` (all_at_once) |
 | Score error against onnxruntime | at most 80 LSB per class | 10.1 LSB worst class, 1.2 to 1.6 LSB mean | `make test SEED=11` (ort_check on 20,000 crossings) |
-| Error counters and INPUT_ERR and ORBIT_ERR at their counting cycle | every read exact | 14,655 counter reads, ERR_PARITY among them, and 21,921 IRQ_STATUS reads compared exactly in the 196 runs | `make test SEED=11` |
+| Error counters and INPUT_ERR and ORBIT_ERR at their counting cycle | every read exact | 17,076 counter reads, ERR_PARITY among them, and 22,188 IRQ_STATUS reads compared exactly in the 210 runs | `make test SEED=11` |
 | Decision agreement | at least 99.5 % | 100 %, no disagreement | `make test SEED=11` |
 | Swap between two models that disagree, crossings in flight in every stage | every word scored by the model of its own bank, the first crossing of the new orbit on the new bank | every word right at F64_E16_D6_C4, F16_E4_D4_C1, F32_E5_D5_C2 and F64_E16_D8_C4, and with every crossing valid, at each of the 14 or 15 crossings around the boundary a word that the other bank would score differently in each of 6 swaps | `make test SEED=11` (swap, swap_f16, swap_f32, swap_d8, swap_stages, swap_stages_f16, swap_stages_f32, swap_stages_d8) |
 | Load of the shadow bank at full trigger rate with a full-mode spy | no word wrong or masked, no crossing lost | none, load in 7,501 cycles against 3,571 with no crossing in flight (F64_E16_D6_C4) and in 635 cycles against 579 (F16_E4_D4_C1) | `make test SEED=11` (shadow_load, shadow_load_f16) |
@@ -143,36 +143,39 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | ERR_PARITY and ERR_STRAY past 65,535 | held at 65,535 until cleared | both read 65,535 for more than 1,000 further errors, 1 after a clear in the cycle after an increment and 0 after one in the cycle after that | `make test SEED=11` (saturate_f16) |
 | Random flips, injections, scrub windows, loads, swaps and resets | every word and register outcome right, every kind of action in every run | 150 of 150 runs (50 seeds of parity_random at F64_E16_D6_C4, 1,102,023 words, and of parity_random and parity_random_f16 at F16_E4_D4_C1, 987,251 words each), every kind of action in every run, up to 53,666 crossings | `make sweep SEEDS=1-50 SWEEP_RUNS='^parity_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
 | Cells of parity per engine | about 120 | 88 more per engine in the whole build (1,803 for one engine), 129 more for the engine synthesized alone (1,691 to 1,820) | `make synth`, and the flow's synthesis of `ETN_UNIT=engine` |
-| Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,362 of 1,363 (99.9 %), branches 709 of 711 (99.7 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; missed are the line and arm of the saturation of an error count at its commit, and one arm of the constant function err_offset of etn_regs, which Verilator instruments but folds into its constant calls; checkers apart 650 of 650 lines, 296 of 297 branches | `make coverage` |
+| Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,363 of 1,363 (100 %), branches 710 of 711 (99.9 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; missed is one arm of the constant function err_offset of etn_regs, which Verilator instruments but folds into its constant calls; checkers apart 650 of 650 lines, 296 of 297 branches | `make coverage` |
 | Cover points of the test plan | every point hit | 83 of 83 hit, the 15 of parity scrubbing among them | `make coverage` |
 | Formal proofs | every proof passes | 34 of 34 pass: 22 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 8 cover tasks, 1,344 s in the CI run below | `make formal` |
 | Planted faults | every row caught or proved equivalent | 56 rows (two retired): 51 caught, 3 proved equivalent (m01, m42, m46), 2 waived by argument (m10, m11); m62 of the parity draw survived its first run and is caught since the window run has windows of one BX | `make mutants` |
-| CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 1,769 s wall (29.5 minutes), 11,331 CPU-s (189 CPU-minutes), with the last minutes of one layout running beside it | `bash .ci/run` |
+| CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 3,016 s wall (50.3 minutes) with four layouts running beside it, so the wall time of an idle machine was not measured in this version (1,769 s in the version before it); 11,159 CPU-s (186 CPU-minutes) | `bash .ci/run` |
 | Standard cells outside RAM macros, default build | at most 60,000 | 58,954 with parity scrubbing (56,290 before it), 303 RAM macros | `make synth` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | +386 ps before placement, no wire parasitics, 0 failing of 15,170 endpoints | `make synth` |
 | Gate-level runs of F16_E4_D4_C1, synthesized netlist | every word right | 419 words of background, and 1,519 words across a model bank swap (90 of bank 0, 1,429 of bank 1), 0 failures | `make gate` |
 | Reset from X, F16_E4_D4_C1 netlist in Icarus | every control output known | 1,190 checks passed in 82 cycles | `make gate` |
-| Layout of the default build unit by unit, and of the whole binning unit | every unit routed, no DRC, no negative slack at WC and BC | on the RTL of commit 4c17e29: 12 of 12 units pass, worst slack +36.9 ps setup and +13.9 ps hold, the event input, registers, score reduction, decision and latency sequencer laid out on that RTL and the other seven on the same RTL of commit b05c6b2 (Etna-BDT measured results, section 3.2). The whole binning unit passes over its eight lane blocks, WC setup +321.6 ps and hold +5.7 ps, BC setup +532.1 ps and hold +11.8 ps, 0 DRC (section 3.4) | `make pnr`, `make pnr-binning_hier` |
-| Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | 10 of 10 units pass in 108 cycles each, five on their layouts of the RTL of commit 4c17e29 and five on those of commit b05c6b2, and the whole binning unit over its lane blocks (200 checks); the binning lane and the engine have no reset or control output | `make gate-units`, `dv/gate/run_gate_units.py --netlist` for binning |
+| Layout of the default build unit by unit, and of the whole binning unit | every unit routed, no DRC, no negative slack at WC and BC | 12 of 12 units pass, the eight that parity scrubbing changed laid out on the RTL of this version and the bin lane, spy, playback and AXI4 port on their layouts of commit b05c6b2, whose synthesized netlists are unchanged (Etna-BDT measured results, section 3.2). Worst slack +13.0 ps setup (event input) and +15.1 ps hold (playback). The whole binning unit passes over its eight lane blocks, WC setup +357.7 ps and hold +19.4 ps, BC setup +531.7 ps and hold +9.4 ps, 0 DRC (section 3.4) | `make pnr`, `make pnr-binning_hier` |
+| Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | 7 of 7 units with a control output pass in 108 cycles each on their layouts of this version, and the whole binning unit over its lane blocks (200 checks); the spy, playback and AXI4 port passed on their unchanged layouts in release 1.1; the binning lane and the engine have no reset or control output | `make gate-units`, `dv/gate/run_gate_units.py --netlist` for binning |
+
+## Releases
+
+| Release | Content |
+|---|---|
+| 1.1 | The RTL of commit 4c17e29 with two model banks, every unit and the whole binning unit laid out at the shipped size. |
+| 1.2 | This version: parity scrubbing of the node tables added to release 1.1, with the units it changed and the whole binning unit laid out again (Etna-BDT measured results, section 3). |
 
 ## Known issues
 
-Release 1.1 is the RTL of commit 4c17e29, with every unit and the whole
-binning unit laid out at the shipped size (Etna-BDT measured results,
-section 3). This version adds parity scrubbing to it and is not a release,
-because the units that parity scrubbing changed have not been laid out
-again, the first item below. Each row gives an open item and its reason.
+Each row gives an open item of this version, release 1.2, and its reason.
 
 | Open item | Reason |
 |---|---|
-| No layout has been made of the units that parity scrubbing changed (the event input, binning, the bin banks, the engine, score reduction, the decision, the latency sequencer, the model loader and the registers), and `make gate-units` has not been run on them, so this version is not release 1.2. | The parity RTL was finished in this version. Layouts of four of these units were started on it and stopped in detailed routing, to leave the machine to the CI run. |
+| The bin lane, spy, playback and AXI4 port were not laid out again for release 1.2, and their layouts are of commit b05c6b2. | Their synthesized netlists at this version and at commit 4c17e29 were compared and proved equivalent by hand, not by a make target (Etna-BDT measured results, section 3.2). |
 | One engine with the parity checks, synthesized alone, grew by 129 cells against the plan's budget of about 120. | The check is an XOR tree with a one-bit registered result and the scrub control is shared, as planned. In the whole build (`make synth`) the engines grew by 88 cells each. |
 | The parity proof assumes even parity in every node row but the one it watches, and the scrub path proof checks one engine with no table writes, both at FEATURES 16 and DEPTH 4 and 5 only. | The proofs close by k-induction at that size. The drain rule that keeps writes away from a bank in use is proved by the bank proof. |
 | The bound checker of the fail bit (`a_fail_from_words`) takes each node word from the RAM read data of the slot's bank, picked by the bank bit of the level stage, and XORs it itself, so it still shares the RAM read with the design, that is its address and enable. At levels 0 to 2, whose two banks sit in one macro, that read data is the compared word itself. | The checker cannot read a table by an address of its own at its bind point. The scrub path proof checks the addresses of scrub crossings, and the top-level runs and the engine unit testbench check the values end to end. |
 | Under traffic (parity_live), a crossing in flight at a flip or restore of a node of its bank is accepted with or without the change in the class that the node decides, so which of the two the design gives is not checked. | The specification gives the cycles in which a crossing reads its bank, 11 to T_SCORE, and not the cycle in which each level reads its node. Every other class and word is compared exactly, and ERR_PARITY, the capture and the PERR bits of STATUS and IRQ_STATUS must follow the PERR that each word shows. |
 | ERR_PARITY is driven past 65,535 in one run only, saturate_f16 at F16_E4_D4_C1. It is read on its way up, at 65,535 and held there for at least 1,000 more failing crossings, then cleared in the cycle after an increment while saturated and in the cycle after that, and read again as it restarts. | A run needs 65,536 failing crossings after its last clear, so it is not repeated at the other builds. |
 | The m01 proof takes about 2,600 s on a loaded machine, above the 1,800 s that `make formal` gives it when it is named there. | `make mutants` gives it 5,400 s, and it passes there. |
-| CI has not been run on 2 cores, and at 189 CPU-minutes it needs at least 95 minutes there, against the limit of 120. | On 2 cores formal still runs four proofs at once beside test and mutants. The m01 proof alone takes about 29 minutes of one core, and the longest spy-frame proofs (up to about 1,400 CPU-s together) may come near the per-proof, per-build and per-run limits of 2,700 s, which were set on 8 cores. |
+| CI has not been run on 2 cores, and at 186 CPU-minutes it needs at least 93 minutes there, against the limit of 120. | On 2 cores formal still runs four proofs at once beside test and mutants. The m01 proof alone takes about 29 minutes of one core, and the longest spy-frame proofs (up to about 1,400 CPU-s together) may come near the per-proof, per-build and per-run limits of 2,700 s, which were set on 8 cores. |
 | The loader bound beside playback is checked loosely for loader reads that carry cut rows, and exactly for the reads after them. | The check counts a playback read only in cycles in which a loader read may go, and the specification does not give the phase of the lanes' cut reads, so the room of the cut queue is taken at its slowest. |
 | The branch of the TARGET cause of a swap cancelled at its boundary is excluded from coverage. | The cause cannot be reached through the registers (interface specification, section 12.4), and the bank proof rules it out. |
 | Of the counters of the register file, only ERR_STRAY is driven past 65,535 in `make test`, in saturate_f16 at F16_E4_D4_C1, with the same reads and clears as ERR_PARITY. Run alone from the instrumented build of `make test`, it reaches the line and branch arm of etn_regs where an error count saturates at its commit. The other ERR_* counters and SPY_SKIPPED are not driven to saturation. | Each counter needs a run of 65,536 errors of its own kind after its last clear. |
