@@ -554,6 +554,7 @@ class Bench {
 
   // Accesses placed at a cycle. write_in() does not wait for the write, so
   // reads can be placed beside it, and the caller checks the cycle taken.
+  WriteHandle issue_write(uint64_t cycle, uint32_t addr, uint32_t data, const std::string& what);
   WriteHandle write_in(uint64_t cycle, uint32_t addr, uint32_t data);
   ReadHandle read_in(uint64_t cycle, uint32_t addr);
   static std::string missed(const AxilRead& read, uint64_t cycle);

@@ -546,12 +546,16 @@ void Bench::check_all_registers() {
 // =============================================================================
 // Placed accesses and released words
 // =============================================================================
-WriteHandle Bench::write_in(uint64_t cycle, uint32_t addr, uint32_t data) {
+WriteHandle Bench::issue_write(uint64_t cycle, uint32_t addr, uint32_t data, const std::string& what) {
   uint64_t lag = write_lag() + kWriteDelay;
   wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
-  if (cycle < cycle_ + lag) throw std::logic_error("write for cycle " + std::to_string(cycle) + " issued too late");
-  wait_until([&] { return cycle_ + lag == cycle; }, cycle - cycle_, "write cycle");
-  WriteHandle handle = axil_.write(addr, data, 0xF, 0, 0);
+  if (cycle < cycle_ + lag) throw std::logic_error(what + " for cycle " + std::to_string(cycle) + " issued too late");
+  wait_until([&] { return cycle_ + lag == cycle; }, cycle - cycle_, what + " cycle");
+  return axil_.write(addr, data, 0xF, 0, 0);
+}
+
+WriteHandle Bench::write_in(uint64_t cycle, uint32_t addr, uint32_t data) {
+  WriteHandle handle = issue_write(cycle, addr, data, "write");
   handle->b_hold = 0;
   return handle;
 }
@@ -1045,11 +1049,7 @@ uint64_t Bench::write_lag() {
 }
 
 AxilWrite Bench::command_at(uint64_t cycle, uint32_t bits) {
-  uint64_t lag = write_lag() + kWriteDelay;
-  wait_until([&] { return axil_.idle(); }, kAccessLimit, "register access");
-  if (cycle < cycle_ + lag) throw std::runtime_error("command for cycle " + std::to_string(cycle) + " issued too late");
-  wait_until([&] { return cycle_ + lag == cycle; }, cycle - cycle_, "command cycle");
-  WriteHandle handle = axil_.write(ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | bits, 0xF, 0, 0);
+  WriteHandle handle = issue_write(cycle, ETN_CTRL, (rw_[ETN_CTRL] & kCtrlRw) | bits, "command");
   wait_until([&] { return handle->done; }, kAccessLimit, "command write");
   if (handle->write_cycle != cycle)
     fail("command " + hex(bits) + " written in cycle " + std::to_string(handle->write_cycle) + ", planned " +
