@@ -22,7 +22,8 @@ with a CRC-32 before it is committed. The block holds two model banks, so a
 new model can be loaded while the active one keeps triggering and is swapped
 in at an orbit boundary (section 12). The node tables carry parity, checked
 on every read and by scrub crossings that software places in empty parts of
-the orbit (section 13). Software controls the block through
+the orbit (section 13). A 20-cycle mode, selected by straps, serves boards
+that are time-multiplexed by two (section 14). Software controls the block through
 32-bit AXI4-Lite registers and one interrupt line.
 
 1.1 Parameters
@@ -65,6 +66,8 @@ Port               Dir   Width Function
 clk                in    1     core clock, 400 MHz
 rst_n              in    1     synchronous reset, active low
 orbit              in    1     orbit marker, one cycle before phase 0 of BX 0
+tmux2              in    1     strap, 20-cycle mode (section 14.1)
+tmux_odd           in    1     strap, periods on odd BX (section 14.1)
 s_axis_tvalid      in    1     event stream beat valid
 s_axis_tdata       in    128   event stream beat
 s_axis_tuser       in    1     start of event (SOF)
@@ -378,7 +381,8 @@ Bits     Field       Value
 63:60    CLASSES     build value
 79:64    TREES       trees in the model, at most 10 x ENGINES
 111:80   LENGTH      image length in bytes, trailer included
-127:112  reserved    0
+119:112  SLOTS       10 (0 is accepted), or 20 in the 20-cycle mode (section 14.5)
+127:120  reserved    0
 ======== =========== =====================================================
 
 Word 1 holds base score B[c] in bits 18c+17 to 18c. Word 2 holds threshold
@@ -463,7 +467,8 @@ SLVERR  2     a read beat returned SLVERR
 DECERR  3     a read beat returned DECERR
 CRC     4     trailer CRC differs from the computed CRC
 HEADER  5     MAGIC, VERSION, FEATURES, ENGINES, DEPTH or CLASSES
-              differs from the build, or TREES > 10 x ENGINES
+              differs from the build, TREES > 10 x ENGINES, or
+              SLOTS does not fit the mode (section 14.5)
 LENGTH  6     LENGTH differs from MODEL_LEN or from the length the
               build needs
 ABORT   7     CTRL.ABORT written during the load
@@ -643,7 +648,7 @@ The registers are listed in the following table. Offsets are in bytes.
 Offset Name           Access Reset        Content
 ====== ============== ====== ============ ======================================
 0x000  ID             RO     0x45544E41   "ETNA"
-0x004  VERSION        RO     0x00010002   major 1, minor 2
+0x004  VERSION        RO     0x00010003   major 1, minor 3
 0x008  BUILD          RO     build        7:0 FEATURES, 12:8 ENGINES,
                                           19:16 DEPTH, 26:24 CLASSES
 0x010  CTRL           RW     0            see 10.3
@@ -759,6 +764,8 @@ Bits  Name       Meaning
 19:16 SWAP_CAUSE result of the last SWAP or pending swap (section 12.5)
 20    PERR0      bank 0 reported a parity failure (section 13.5)
 21    PERR1      bank 1 reported a parity failure
+24    TMUX2      strap tmux2 held since the last reset (section 14.1)
+25    TMUX_ODD   strap tmux_odd held since the last reset
 ===== ========== =======================================================
 
 The interrupt bits of IRQ_STATUS and IRQ_ENABLE are given in the following
@@ -1175,6 +1182,9 @@ ACTIVATING   4    a commit waits for its activation (section 12.3)
 NO_SHADOW    2    the shadow bank is not valid
 ============ ==== =============================================================
 
+In the 20-cycle mode every SWAP that is not written with ABORT is refused with
+cause TMUX2 (10), before any condition of the table (section 14.6).
+
 The other values of SWAP_CAUSE are NONE (0, no swap since reset, or a swap
 pending), DONE (1), TARGET (8, cancelled at the boundary) and ABORT (9,
 cancelled by ABORT). When a SWAP is written in a boundary cycle, SWAP_CAUSE
@@ -1433,4 +1443,230 @@ PERR is written                                 takes the new failure
 commit into bank b and a failure of bank b      cannot occur, because no
                                                 crossing of b is in flight at
                                                 the commit
+=============================================== ===============================
+
+14. 20-cycle mode
+=================
+
+A board that is time-multiplexed by two receives one event every second
+crossing, spread over both crossings. In the 20-cycle mode the block takes one
+event per period of 20 cycles (two crossings), and every engine evaluates 20
+trees per event, so the default build runs up to 320 trees. The event, its
+beats, the framing rules and the trigger word are those of the 10-cycle mode,
+and the word is released exactly 90 cycles after its period started. Every
+build has both modes. Where this section is silent the rules of sections 3 to
+13 hold, with "crossing" read as "period" for the event and its word.
+
+14.1 Straps
+-----------
+
+Two inputs select the mode. They are sampled in every cycle in which
+``rst_n`` is sampled low, and the value of the last such cycle is held until
+the next reset. A change of a strap while ``rst_n`` is high has no effect.
+STATUS shows the held values.
+
+========= ===== ======================================================
+Port      Value Meaning
+========= ===== ======================================================
+tmux2     0     10-cycle mode, one event per crossing (sections 3 to 13)
+tmux2     1     20-cycle mode, one event per period of two crossings
+tmux_odd  0     periods start at the crossings of even BX
+tmux_odd  1     periods start at the crossings of odd BX
+========= ===== ======================================================
+
+``tmux_odd`` has no effect in the 10-cycle mode. The two boards of a pair use
+the same ``tmux2`` and opposite ``tmux_odd``, so both are served.
+
+14.2 Periods
+------------
+
+The timebase of section 3.2 runs unchanged: phase, BX, orbit count and the
+marker check are per crossing, and the marker still marks phase 0 of BX 0. A
+period is two consecutive crossings. Its period cycle p runs from 0 to 19,
+p = phase in its first crossing and p = phase + 10 in its second. With
+``tmux_odd`` clear the lock crossing is the first crossing of a period. With
+``tmux_odd`` set it is the second crossing of the period that starts at BX
+ORBIT_LEN-1, and that period has no event and no word, because its window
+opened before the lock. Its beats are ignored and not counted. From the lock
+on, periods follow each other every 20 cycles, and the cadence never moves
+until the next reset. A marker that reloads BX (section 3.2) does not move it.
+
+The marker is therefore expected at phase 0 of the first crossing of a period
+with ``tmux_odd`` clear, and at phase 0 of the second crossing with
+``tmux_odd`` set. Neither is an error. A marker off its expected place is
+checked by the rules of section 3.2 and is counted, flagged and reported as
+there. A marker at phase 0 of a crossing that does not wrap reloads BX, so the
+periods that follow may start on BX of the other parity until the next
+expected marker.
+
+ORBIT_LEN must be even in this mode. With an odd ORBIT_LEN the cadence does
+not move, so in every second orbit the periods start on BX of the parity that
+``tmux_odd`` does not select. No error is flagged for that, and every word
+carries the BX of its period's first crossing as usual.
+
+14.3 Event window
+-----------------
+
+The event window of a period is its cycles 0 to 19, and the period has one
+event slot. The framer of section 4.1 runs with these changes:
+
+* a SOF starts an event only when the slot is empty and p + BEATS - 1 <= 19,
+* an event still OPEN after the beat of cycle 19 is late,
+* the status is final after cycle 19, missing when no event took the slot.
+
+Beats may arrive anywhere in the window, in either crossing and with gaps.
+Short, long, late and missing events, extra events and stray beats are counted
+and interrupt once per event or beat as in section 4.1. An event is never
+split across periods: beats after cycle 19 of an open event are dropped as in
+DROP, and a SOF in the next period starts that period's event.
+
+RUN, the valid bit of the model (section 14.6), the scrub decision (section
+14.7) and the playback source (section 14.8) are taken in cycle 0 of the
+period.
+
+14.4 Event path and latency
+---------------------------
+
+The event of a period is buffered, binned and evaluated 10 cycles later than
+a crossing's event of section 4.2, and every engine runs 20 slots. The word of
+the period that starts in cycle 0 is released at cycle 90, which is phase 0 of
+the period's tenth crossing (crossing n+9 for a period starting at crossing
+n), for every build, model and input. ``trig_valid`` is high for one cycle per
+period, always in the second crossing of a period. No word is released for a
+crossing that is the second of its period.
+
+The word fields of section 7 hold with these values:
+
+========= =============================================================
+Field     Value in the 20-cycle mode
+========= =============================================================
+BX        BX of the period's first crossing
+ORBIT     orbit count of the period's first crossing, low 16 bits
+SEQ       crossing sequence number of the period's first crossing
+OERR      orbit marker error in either crossing of the period
+BANK      0
+MODEL     the model was valid in cycle 0 of the period
+RUN       RUN in cycle 0 of the period
+========= =============================================================
+
+SEQ therefore advances by 2 from word to word. With ``tmux_odd`` set the
+first word carries SEQ 1.
+
+14.5 Trees, sums and the image
+------------------------------
+
+Engine e evaluates the 20 trees of slots 0 to 19, tree t = s x ENGINES + e
+being tree e of slot s. The node and leaf tables of both model banks hold one
+model: slot s below 10 is read from row slot s of bank 0 and slot s of 10 or
+more from row slot s - 10 of bank 1, in every node and leaf table. The cut
+tables, base scores and thresholds are those of bank 0.
+
+The sums of section 5.3 run over s = 0 to 19 with a 20-entry slot class map.
+The 18-bit saturation is unchanged, so 320 leaves at full scale saturate and
+never wrap. Rounding each leaf to nearest bounds the score error of a class by
+half an LSB per tree of that class, and no class may own more than 160 trees,
+so the error of every class stays within 80 LSB.
+
+The image of the 20-cycle mode is laid out as section 8.1 with 20 slots where
+that section has 10:
+
+* the SLOTS field of the header (bits 119 to 112) is 20,
+* TREES is at most 20 x ENGINES,
+* each level of the node rows has 20 x 2^l rows per group, row
+  r = s x 2^l + j holding node j of slot s,
+* each group of the leaf rows has 20 x 2^DEPTH rows, row r = s x 2^DEPTH + j,
+* word 2 holds the class of slot s in bits 72+2s+1 to 72+2s for s = 0 to 19.
+
+At the default build the image holds 6100 words (97600 bytes). The loader
+checks SLOTS against the mode: the 10-cycle mode accepts 10 and 0 (images
+written before the field), the 20-cycle mode accepts only 20, and any other
+value ends the load with cause HEADER (section 9.2). The packer refuses a slot
+class map that gives a class more than 160 trees.
+
+14.6 One model
+--------------
+
+The block holds one model in this mode and reports it as bank 0 in every
+register and word field: STATUS.ACTIVE, VALID1 and PERR1 read 0, the bank 1
+fields of SCRUB_STEP and SCRUB_PASS read 0, BANK in the word and PERR_INFO is
+0, and VALID0 reads set while the model is committed.
+
+A SWAP is refused with cause TMUX2 (code 10), which takes precedence over the
+causes of section 12.5. SWAP_CAUSE reads it from cycle w + 1 and SWAP_ERR
+reads set from cycle w + 2. A CTRL write with ABORT and SWAP acts as ABORT
+only, as in section 12.5.
+
+A LOAD written in cycle w and not ignored clears MODEL_OK and the model's
+valid bit from cycle w + 1, so every event whose period starts after cycle w
+is masked and counts no parity failure. An event whose period starts in cycle
+w takes the model as valid. The load then waits, as in section 12.2, for
+cycle d = T_SCORE + 20 of the last event that took a valid model, and starts
+in cycle s = max(w, d + 1), LOAD_WAIT reading set in cycles w + 1 to s. Only
+events of a valid model count, because every period reads the storage of both
+banks. The loader writes no row and no constant before cycle s + 1. From then
+on every event in flight is masked, and a table read that meets a loader
+write on the same RAM port reads undefined data, which only masked words use.
+
+At the commit (end of cycle t + 2, section 9.1) the model becomes valid, and
+every period that starts from cycle t + 3 takes it. A load that ends with an
+error or an ABORT leaves MODEL_OK and the valid bit clear.
+
+14.7 Parity scrubbing
+---------------------
+
+A period is a scrub event when, in its cycle 0, SCRUB is enabled, the BX of
+its first crossing lies in the window of section 13.3 and its event comes
+from the stream. A scrub event always reads the model, and there is one step
+count (bank 0) with no alternation. Level l of a scrub event reads, in all 20
+slots, the row of its step, so one scrub event reads that row in the storage
+of both banks, and any 2^(DEPTH-1) consecutive scrub events read every node
+row of the model. A parity failure in a row of slot s sets the PERR bit of the
+class of slot s. The pass count of bank 0 advances at the decision of the last
+scrub event of a pass, as in section 13.5.
+
+14.8 Spy, playback and counters
+-------------------------------
+
+A spy line is one event. Its feature beats pass to the lanes at cycles 22 to
+21 + BEATS of the period, and its word beat is the word released at cycle 90.
+A frame of SPY_LINES lines holds SPY_LINES consecutive events, and its status
+record carries the BX and orbit of its first event's first crossing. A full
+line of 9 beats per 20 cycles takes less than half of the AXI4 port.
+
+Playback hands one line per period to the event input, in cycle 0 of the
+period, and the event input switches between the stream and playback only in
+cycle 0 of a period. PLAY_LINES counts events.
+
+Prescale counters, rate counters and the input error counters count events.
+ERR_ORBIT counts per crossing as in section 3.2.
+
+14.9 Meeting points
+-------------------
+
+Where an event of this mode meets a period boundary, the outcome is given in
+the following table. Cycle 0 is cycle 0 of a period.
+
+=============================================== ===============================
+Case                                            Outcome
+=============================================== ===============================
+LOAD written in cycle 0                         the period's event takes the
+                                                model as valid and is a reader;
+                                                later periods are masked
+LOAD written in cycle 19                        the next period is masked
+ABORT written in cycle 0 of a waiting load      the load ends with cause ABORT;
+                                                the model stays invalid
+SCRUB written in cycle 0                        the period uses the old value,
+                                                the next one the new
+PLAY_EN set or cleared in cycle 0               the source changes at a later
+                                                period boundary (section 11.2)
+commit at the end of cycle t + 2 = cycle 0      the period of that cycle 0 is
+                                                masked, the next one takes the
+                                                model
+commit at the end of cycle t + 2 = cycle 19     the next period takes the model
+reset in cycle 0 or in mid-period               the straps are sampled again;
+                                                no period exists until the next
+                                                lock
+access accepted in the first cycle after reset  as after any reset; STATUS
+                                                shows the straps held by that
+                                                reset
 =============================================== ===============================
