@@ -648,7 +648,7 @@ The registers are listed in the following table. Offsets are in bytes.
 Offset Name           Access Reset        Content
 ====== ============== ====== ============ ======================================
 0x000  ID             RO     0x45544E41   "ETNA"
-0x004  VERSION        RO     0x00010003   major 1, minor 3
+0x004  VERSION        RO     0x00010002   major 1, minor 2
 0x008  BUILD          RO     build        7:0 FEATURES, 12:8 ENGINES,
                                           19:16 DEPTH, 26:24 CLASSES
 0x010  CTRL           RW     0            see 10.3
