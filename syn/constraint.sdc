@@ -10,9 +10,7 @@ set clk_name      core_clock
 set clk_port_name clk
 set clk_period    2500
 set in_max_pct    0.50
-set in_min_pct    0.05
 set out_max_pct   0.50
-set out_min_pct   0.05
 
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 
@@ -21,22 +19,30 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 # is clocked from the same balanced tree as the block, so it sees the edge
 # about as late as the block's own flops. The same figure is the ideal
 # latency of the core clock before clock tree synthesis, after which the
-# propagated tree replaces it. With minimum port delays of 125 ps, hold holds
-# at the ports without buffers while the tree's insertion delay stays within
-# about 110 ps below and 170 ps above this figure. The insertion delays
-# measured in the unit layouts are given in the layout table of the README.
+# propagated tree replaces it. The insertion delays measured in the unit
+# layouts are given in the measured results.
 set io_clock_name  io_clock
 set tree_latency   200
 create_clock -name $io_clock_name -period $clk_period
 set_clock_latency -source $tree_latency [get_clocks $io_clock_name]
 set_clock_latency $tree_latency [get_clocks $clk_name]
 
+# Hold at a boundary between units. The driving unit is checked to hold its
+# output until hold_meet after the virtual edge, and the receiving unit
+# assumes no earlier change, so the two minimum delays add up to zero and no
+# part of the boundary is left unchecked. The meeting point sits 50 ps before
+# the edge because the unit trees run about a third faster at BC, where
+# outputs launch earliest, than at WC, where inputs capture latest.
+set hold_meet     -50
+set in_min_delay  $hold_meet
+set out_min_delay [expr {-$hold_meet}]
+
 # Port delays
 set data_inputs [delete_from_list [all_inputs] [get_ports $clk_port_name]]
 set_input_delay -max [expr {$clk_period * $in_max_pct}] -clock $io_clock_name $data_inputs
-set_input_delay -min [expr {$clk_period * $in_min_pct}] -clock $io_clock_name $data_inputs
+set_input_delay -min $in_min_delay -clock $io_clock_name $data_inputs
 set_output_delay -max [expr {$clk_period * $out_max_pct}] -clock $io_clock_name [all_outputs]
-set_output_delay -min [expr {$clk_period * $out_min_pct}] -clock $io_clock_name [all_outputs]
+set_output_delay -min $out_min_delay -clock $io_clock_name [all_outputs]
 
 # The reset comes from the synchronizer flop beside the block, so it arrives
 # early in the cycle. It gates the valids, readies and irq combinationally,
