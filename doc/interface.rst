@@ -89,8 +89,11 @@ INCR, AxCACHE 0011 and AxPROT 000, and keeps RREADY and BREADY high outside
 reset. The AXI4-Lite port ignores AWPROT and ARPROT.
 
 Port timing for layout is given as a fraction of the 2.5 ns period: inputs
-arrive at most 50 % into the cycle and outputs must be valid 50 % before the
-next edge.
+other than ``rst_n`` arrive at most 50 % into the cycle and outputs must be
+valid 50 % before the next edge. ``rst_n`` must come from a flop beside the
+block and arrive within 10 % of the cycle (250 ps), because it gates the
+readies and valids of both AXI ports, ``trig_valid`` and ``irq``
+combinationally (section 3.1).
 
 3. Clock, reset and timebase
 ============================
@@ -429,9 +432,11 @@ STATUS.MODEL_OK, or waits for the LOAD_DONE interrupt, and then sets RUN.
 The loader latches the four registers in the write cycle of its LOAD (section
 10.1), so later writes apply to the next load. MODEL_OK is clear from the
 cycle after that write cycle until the commit. The load writes the shadow
-model bank and may wait before its first read (section 12.2). Its reads begin
-in the cycle after its start cycle s, which is the write cycle of the LOAD
-when the load does not wait. The image is read as lines: line m starts at
+model bank and may wait before its first read (section 12.2). It issues its
+first read (section 9.3) in its start cycle s, which is the write cycle of
+the LOAD when the load does not wait, so the read can be shown from cycle
+s + 1. After a load that ended with cut rows queued, the first read can be
+issued later (section 12.2). The image is read as lines: line m starts at
 MODEL_BASE + m x MODEL_STRIDE and holds MODEL_LINE bytes, the last line
 holding what remains of MODEL_LEN. The reset values (4096 and 4096) make one
 contiguous image.
@@ -476,11 +481,17 @@ PARAM   8     load parameters invalid (section 9.1)
 SWAP    9     LOAD written while a swap is pending (section 12.5)
 ======= ===== =====================================================
 
-After an error the loader issues no new read, writes no further row, accepts
-every beat of the reads already issued, and then goes idle. MODEL_OK stays
-clear, STATUS.CAUSE holds the cause and the LOAD_ERR interrupt is raised when
-the loader goes idle. STATUS.BUSY is set from the LOAD write until idle, and
-STATUS.DRAIN while reads are drained after an error.
+After an error the loader issues no new read and withdraws a request that is
+not shown. It writes no further row, apart from the cut rows already queued
+(section 12.2), accepts every beat of the reads already shown, and then goes
+idle. MODEL_OK stays clear, STATUS.CAUSE holds the cause and the LOAD_ERR
+interrupt is raised when the loader goes idle. STATUS.BUSY is set from the
+LOAD write until idle, and STATUS.DRAIN while reads are drained after an
+error. With the error decided in cycle d (the write cycle of the ABORT, or the
+cycle after the failing beat is accepted at the pins) and the last beat of the
+drained reads accepted at the pins in cycle c, STATUS reads BUSY and DRAIN
+clear and the cause, and LOAD_ERR reads set, from cycle max(d + 3, c + 4).
+With no read left to drain this is cycle d + 3.
 
 LOAD written while a load runs is ignored, and a load that waits for its bank
 (section 12.2) runs. A write with both LOAD and ABORT set acts as ABORT only.
@@ -523,8 +534,12 @@ reads are outstanding in total. At the port a read counts from its AR
 handshake up to and including the cycle after its beat with RLAST, so a read
 that ends in cycle t frees its place for an AR handshake in cycle t + 2.
 Responses of one ID return in order. Beats with an ID of no source are
-dropped. A request shown on the pins is held unchanged until ARREADY, and a
-source may withdraw a request that has not been shown.
+dropped. A source issues a read in the cycle in which it makes the request.
+The request is shown, that is put on the pins, from the next cycle unless
+the port holds it back by the rules of this section. These meanings of
+issued and shown hold throughout this document. A request shown on the pins
+is held unchanged until ARREADY, and a source may withdraw a request that
+has not been shown.
 
 Playback requests take precedence over loader requests. While playback is
 enabled (section 11.2), a loader request is put on the pins only while fewer
@@ -537,7 +552,7 @@ switch. Without playback the loader keeps up to 16 reads outstanding.
 
 Each source issues a read only when it has room for every beat, and RREADY is
 always high, so every read completes and frees its place. Once fewer than 2 of
-its reads are outstanding, a waiting loader read is therefore issued after at
+its reads are outstanding, a waiting loader read is therefore shown after at
 most 15 further playback reads, and a load finishes at any read latency.
 
 When read data returns in the order of the AR handshakes, the bound keeps the
@@ -565,8 +580,8 @@ FEATURES BEATS Lines per read Margin at 400 ns
 ======== ===== ============== ================
 
 The smallest margin, 84 cycles at FEATURES 16, holds the 32 cycles of loader
-data with 52 cycles left for ARREADY and RVALID gaps. The reads in flight at
-the switch have at least this margin, because 24 lines are then buffered.
+data. The reads in flight at the switch have at least this margin, because 24
+lines are then buffered.
 
 With strided lines a read holds one line, and the places set the limit.
 Beside a load playback keeps at least 14 of the 16 places. A read holds its
@@ -582,7 +597,9 @@ data, so crossings during the load can be playmiss (section 11.4, rule 3).
 
 The loader uses the reads and read data cycles that playback leaves.
 Playback moves BEATS read beats per crossing, and beside it a load moves at
-most 32 beats per read latency.
+most 32 beats per read latency. A load beside playback keeps every crossing
+only while the memory moves a read beat in every cycle in which one is due,
+and crossings can be playmiss otherwise.
 
 The spy writes with AWID 2, INCR bursts of up to 16 beats with all byte strobes
 set, never crossing a 4 KB boundary.
@@ -952,13 +969,15 @@ Contiguous lines (PLAY_STRIDE of 16 x BEATS) of one frame share a read, as
 many whole lines as fit in 16 beats, two at the default build. With any other
 stride a read holds one line. Near a 4 KB boundary a read takes the whole
 lines that fit before it, and a line that crosses the boundary is read alone
-in two bursts split there. A line that a crossing has taken before its read
-is issued is not read, and reading goes on with the oldest line not yet
-taken, so playback catches up as soon as memory allows. The buffer holds 32 lines, and the space of a line is reserved
-when its read is issued, so every read beat is accepted. Read space is
-shared with the loader as section 9.3 gives. CTRL.PLAY_PARK and PLAY_PARK are
-taken for a frame before its first read is issued and after the first read
-of the frame before it was issued.
+in two bursts split there. A line that a crossing has taken before its read is
+issued (section 9.3) is not read, and reading goes on with the oldest line not
+yet taken, so playback catches up as soon as memory allows. Counted from the
+cycle 0 of a take, a request first shown on the pins in cycle XXA or earlier
+may still be for the taken line, and one first shown later is not. The buffer
+holds 32 lines, and the space of a line is reserved when its read is issued,
+so every read beat is accepted. Read space is shared with the loader as
+section 9.3 gives. CTRL.PLAY_PARK and PLAY_PARK are taken for a frame in the
+window XXB.
 
 **Buffered lines.** A line whose last beat is accepted at the pins in cycle t
 is buffered from cycle t + 2 on, and a read whose last beat is accepted in
@@ -988,13 +1007,16 @@ frame number at most two cycles after the cycle 0 that takes the line.
 PLAY_START, PLAY_DONE and the PLAY_ERR of a playmiss crossing are set in
 IRQ_STATUS at the end of cycle 1 of the crossing, so they read as set and
 drive ``irq`` from cycle 2. A W1C written in cycle 1 therefore leaves the bit
-set, and one written in cycle 0 clears it for cycle 1 only.
+set, and one written in cycle 0 clears it for cycle 1 only. ERR_PLAY counts a
+playmiss crossing at the end of its cycle 1, with its PLAY_ERR. A read beat
+returned with SLVERR or DECERR at the pins in cycle r sets PLAY_ERR at the end
+of cycle r + 2.
 
 **Disable.** A write that clears PLAY_EN, written in cycle w, stops new
-reads from cycle w + 1. A read request that the port has not put on the AXI4
-pins in cycle w is withdrawn in cycle w + 1 and never issued. A request that
-is on the pins in cycle w and not accepted in that cycle stays on them until
-it is accepted, as AXI4 requires, and its beats are drained like the others.
+reads from cycle w + 1. A read request that is not shown in cycle w is
+withdrawn in cycle w + 1 and never shown. A request that is shown in cycle w
+and not accepted in that cycle stays on the pins until it is accepted, as
+AXI4 requires, and its beats are drained like the others.
 The crossing whose cycle 0 is the first after w and every later
 crossing come from the stream. Buffered lines are dropped, and every
 outstanding read is drained, with its beats accepted and dropped, before a
@@ -1088,11 +1110,11 @@ A load with invalid parameters (section 9.1) does not wait and ends with
 cause PARAM at the cycles given there. It still clears MODEL_OK and the valid
 bit of its target, and LOAD_WAIT stays clear.
 
-The load's reads begin in cycle s + 1. A LOAD written one cycle after a swap
-at the default build waits 41 cycles (T_SCORE - 10). An ABORT written while
-the load waits ends it with cause ABORT. With the ABORT written in cycle a,
-STATUS reads BUSY and DRAIN set in cycles a + 1 and a + 2, and from cycle
-a + 3 BUSY clear and CAUSE ABORT, and LOAD_ERR reads set.
+A LOAD written one cycle after a swap at the default build waits 41 cycles
+(T_SCORE - 10). An ABORT written while the load waits ends it with cause
+ABORT. With the ABORT written in cycle a, STATUS reads BUSY and DRAIN set in
+cycles a + 1 and a + 2, and from cycle a + 3 BUSY clear and CAUSE ABORT, and
+LOAD_ERR reads set.
 
 The cut tables of both banks share one RAM per lane and search step, which
 the lanes read in BEATS of every ten cycles. Cut rows of the image therefore
@@ -1101,10 +1123,12 @@ which the lanes do not read them, two of every ten at FEATURES 64. The loader
 issues a read whose words include cut rows only when the queue has room for
 every beat of it, so at most 32 cut rows are queued or in flight and every
 read beat is still accepted. This slows a load at large FEATURES or at a long
-read latency, and is not seen at the ports otherwise. At least 311 image words
-follow the last cut row at every build, and the queue drains in at most 160
-cycles, so it is empty when the trailer arrives and the commit timing of
-section 9.1 holds.
+read latency. At least 311 image words follow the last cut row at every
+build, and the queue drains in at most 160 cycles, so it is empty when the
+trailer arrives and the commit timing of section 9.1 holds. Cut rows still
+queued when a load ends with an error or an ABORT are written into its
+target bank, which stays invalid, and the first read of the next load waits
+until the queue, which drains in at most 160 cycles, has room for its beats.
 
 At the commit (the end of cycle t + 2, section 9.1) the target bank becomes
 valid. When RUN is clear in cycle t + 2 or the active bank is not valid in

@@ -184,12 +184,12 @@ Each row gives an open item of this version, release 1.2, and its reason.
 | A balanced clock tree of the whole block with an insertion delay near the SDC's 200 ps has not been shown. The earlier layout of the whole reduced build measured 304 to 752 ps. | The units are laid out alone, each with its own clock tree. |
 | Timing of the whole design is checked before placement only, with no wire parasitics and no hold check, and paths between units are timed only through the port budgets of syn/constraint.sdc. | The block is laid out unit by unit, with no layout of the whole. |
 | Strided playback above 99 cycles of read latency loses crossings while a model load runs (3,519 of about 3,695 at 375 ns in play_load_strided), and so does a strided line split at 4 KB (625 of 1,366 at stride 0x537). | Both are rules for software in the interface specification, section 11.4, as is SPY_LINES of 2 or more in full capture. |
-| The loader bound beside playback relies on the port's count of its own reads. | That a waiting loader read is always issued is argued in the interface specification, section 9.3, and is not proved. |
+| The loader bound beside playback relies on the port's count of its own reads. | That a waiting loader read is always shown is argued in the interface specification, section 9.3, and is not proved. |
 | The spy-frame property is proved by bounded model checking only (the first frame to 56 cycles, a second one-line and one two-line frame to 64 cycles), so truncated and skipped frames, back-pressure on a second frame and three-line frames are reached only by cover tasks or in simulation. | No unbounded proof was found, and a cover task first reaches truncation and a skipped frame at cycles 863 and 873, far beyond the proof depths. |
 | The delivery of each word inside its window is asserted in simulation only, and the lane part of the tree-path proof runs at FEATURES 16 and 24 only. | The latency proof is cut at the input of the sequencer, and a proof of the whole top level did not finish in 20 minutes. |
 | The 20-cycle mode of the interface specification, section 14, is specified but not built. The top has no tmux2 and tmux_odd inputs yet, STATUS bits 24 and 25 read 0, and the block runs the 10-cycle mode only. | The RTL of every unit that the mode changes, the reference model, the harness, the tools and their tests are in progress and have not passed their checks, so none of it is in this version. |
 | A shorter word latency, such as a 20-cycle crossing mode, would break the spy writer. | It reads a line's descriptor in the cycle the line may be written, which is correct only because words arrive about 80 cycles after their features (a checker asserts the order). |
-| ERR_PLAY and the PLAY_ERR bit of a read error are compared within a window (2 and 10 cycles), and LOAD_DONE and LOAD_ERR after each load and in abort_commit_f16, not in every IRQ_STATUS read. | The specification gives ERR_PLAY and PLAY_ERR no exact counting cycle. |
+| ERR_PLAY and the PLAY_ERR bit of a read error are compared within a window (2 and 10 cycles), and LOAD_DONE and LOAD_ERR after each load and in abort_commit_f16, not in every IRQ_STATUS read. | The testbench does not yet model the cycles that the interface specification gives them (sections 9.1, 9.2 and 11.2). |
 | The eighteen test lines that run fixed event files and images were not swept over seeds. | There the seed moves only the lock phase, the AXI4-Lite timing and idle-lane noise. |
 | play_toggle cannot run at F16_E4_D4_C1. | It waits for 4 playback reads in flight, which needs the whole 32-line buffer at 8 lines a read. |
 | long_random was swept over 50 seeds at F64_E16_D6_C4 and F16_E4_D4_C1 before it was made to run on until every kind of action has occurred, and since then it has run at seeds 11, 12 and 43 at F64_E16_D6_C4 only. | Seeds 12 and 43 had failed the sweep because no event error or no orbit fault was drawn in a run of 20,000 crossings. Every word of the sweep was right (Etna-BDT measured results, section 5.2). |
