@@ -170,7 +170,9 @@ none at a crossing that wraps          BX wraps as usual, ERR_ORBIT counted, wor
 A crossing with more than one of these events counts and interrupts once.
 Input and orbit errors reach their counters and IRQ_STATUS within two cycles
 of the beat or marker cycle that decides them.
-STATUS.LOCKED shows the lock. RUN and lock are independent.
+STATUS.LOCKED reads set from the cycle after the marker cycle of the lock,
+so a SWAP written in that marker cycle is refused UNLOCKED. RUN and lock are
+independent.
 
 4. Event input
 ==============
@@ -683,7 +685,7 @@ Offset Name           Access Reset        Content
 0x054  PRESCALE1      RW     1            class 1
 0x058  PRESCALE2      RW     1            class 2
 0x05C  PRESCALE3      RW     1            class 3
-0x060  RATE_WINDOW    RW     40000000     released words per rate window
+0x060  RATE_WINDOW    RW     40000000     31:0 released words per rate window
 0x064  RATE_SEQ       RO     0            completed rate windows
 0x070  RATE_COUNT0    RO     0            trigger bit 0 in the last window
 0x074  RATE_COUNT1    RO     0            trigger bit 1
@@ -723,6 +725,11 @@ Offset Name           Access Reset        Content
 0x198  PARITY_INJECT  RW     0            15:0 WORD, 23:16 LANES, 31 ARM
 ====== ============== ====== ============ ======================================
 
+MODEL_CRC changes only when a load ends, to the CRC-32 of the image words
+before the trailer that the load accepted (0 when none). The registers of
+classes 1 to 3 exist at every CLASSES, and RATE_COUNTc of a class at or above
+CLASSES reads 0.
+
 RC counters are 16 bits and saturate at 65535. A write of any value clears
 one. An increment in the write cycle of the clear is counted after the clear,
 so the counter then reads 1. Counters read the value before the increment of
@@ -739,7 +746,13 @@ leaves it counted, and one written in cycle d + 2 or later removes it.
 RATE_WINDOW 0 stops the rate counters. The rate window counts released
 words. When RATE_WINDOW words have been released since the window started,
 RATE_COUNTc takes the number of those words with trigger bit c set, RATE_SEQ
-advances and a new window starts. A write to RATE_WINDOW starts a new window.
+advances and a new window starts. RATE_COUNTc and RATE_SEQ read the new values
+from the cycle after the word that ends the window. A write to RATE_WINDOW
+starts a new window.
+
+A read accepted in phase 0 returns the BX and orbit count of the crossing that
+starts in that cycle, a marker reload included, and STATUS.PLAY_SRC returns
+its source.
 
 10.3 CTRL, STATUS and interrupts
 --------------------------------
@@ -769,7 +782,7 @@ Bits  Name       Meaning
 1     BUSY       a load runs
 2     DRAIN      a failed load drains its reads
 3     LOAD_WAIT  a load waits for its bank (section 12.2)
-7:4   CAUSE      result of the last load (section 9.2)
+7:4   CAUSE      result of the last load that ended (section 9.2)
 8     LOCKED     timebase locked
 9     SPY_BUSY   spy capture active
 10    PLAY_SRC   event input takes playback lines
@@ -839,8 +852,9 @@ RUN write                                       applies to crossings whose
                                                 cycle 0 follows its write cycle
 ORBIT_LEN write                                 used from the first phase 0
                                                 after its write cycle
-RATE_WINDOW write and a released word in its    word not counted in the new
-write cycle                                     window
+RATE_WINDOW write and a released word in its    word not counted, and the
+write cycle                                     window in progress is
+                                                discarded
 read of a register accepted in the write cycle  read returns the old value
 of a write of that register, or earlier
 SPY_*, PLAY_* write during an active frame      applies at the next frame start
