@@ -196,7 +196,7 @@ cycle with ``s_axis_tvalid`` high.
    the event could still end in time (phase + BEATS - 1 <= 9). The slot is
    taken and the beat is beat 0. Otherwise the SOF is an extra event: it is
    counted (ERR_EXTRA) and the framer goes to DROP. Nothing of an extra event
-   is written.
+   is written. An extra SOF with tlast returns the framer to IDLE.
 3. A beat without SOF while IDLE is a stray beat. It is counted (ERR_STRAY) and
    dropped.
 4. A beat without SOF while DROP is dropped without a count.
@@ -871,7 +871,7 @@ store per frame and wraps from FRAMES - 1 to 0. In park mode every frame uses
 store PARK while the ring position still advances, so the ring wraps while
 parked exactly as it does unparked. Frames are numbered from 0 after each
 enable. BASE, STRIDE and the status base must be multiples of 16, and their
-low four bits are ignored.
+low four bits are stored and read back, and not used.
 
 11.1 Spy
 --------
@@ -912,9 +912,10 @@ Status record beats do not use the buffer.
 
 **Truncation and skipped frames.** A line of an open frame that is not
 admitted truncates the frame. No later line of that frame is admitted, the
-frame keeps the lines admitted before it, and SPY_ERR is raised. The next
-frame starts on its normal boundary. When the first line of a frame is not
-admitted, the frame is not opened. It takes no frame number and no store,
+frame keeps the lines admitted before it, and SPY_ERR is raised. The truncated
+frame is closed, and it is finished once its admitted lines are answered. The
+next frame starts on its normal boundary. When the first line of a frame is
+not admitted, the frame is not opened. It takes no frame number and no store,
 SPY_SKIPPED counts it, SPY_ERR is raised, and the next frame start is
 SPY_LINES crossings later. The event path never waits on the spy.
 
@@ -953,10 +954,13 @@ Bits     Field        Meaning
 83       PARKED       frame written in park mode
 ======== ============ ===================================================
 
-**Status and interrupts.** SPY_START is raised when a frame opens, at most
-two cycles after its admission cycle. STATUS.SPY_BUSY is set while a frame is
-open or a frame has not finished its status write. SPY_SKIPPED is an RC
-counter as in section 10.2.
+**Status and interrupts.** SPY_START is raised when a frame opens, at most two
+cycles after its admission cycle. A frame skipped or truncated in admission
+cycle a raises SPY_ERR, and a skipped one counts in SPY_SKIPPED, at the end of
+cycle a + 1. An error response whose B handshake is in cycle b raises SPY_ERR
+at the end of cycle b + 2. STATUS.SPY_BUSY is set while a frame is open or a
+frame has not finished its status write. SPY_SKIPPED is an RC counter as in
+section 10.2.
 
 **Budget.** A full-mode line takes BEATS + 1 of the ten write beats of a
 crossing and a frame adds one status beat, so full capture with no skipped
