@@ -27,6 +27,7 @@ module etn_model_loader
   localparam int Groups = groups_of(ENGINES);
   localparam logic [31:0] ImageBytes = 32'(image_words(FEATURES, ENGINES, DEPTH) * AXI_BEAT_B);
   localparam logic [15:0] MaxTrees = 16'(SLOTS * ENGINES);
+  localparam int HdrSlots = 112;
   localparam logic [ROW_W-1:0] CutFirstLast = ROW_W'(Beats - 1);
   localparam logic [ROW_W-1:0] NodeFirstLast = ROW_W'(SLOTS - 1);
   localparam logic [ROW_W-1:0] LeafLast = ROW_W'(SLOTS * (1 << DEPTH) - 1);
@@ -153,13 +154,15 @@ module etn_model_loader
   assign at_header = (section == SEC_HEADER);
   assign at_trailer = (section == SEC_TRAIL);
 
+  // Images packed before the SLOTS field hold 0 there, and are still accepted
   assign header_bad = (axi.rdata[HDR_MAGIC+:32] != IMG_MAGIC) ||
       (axi.rdata[HDR_VERSION+:8] != IMG_VERSION) ||
       (axi.rdata[HDR_FEATURES+:8] != 8'(FEATURES)) ||
       (axi.rdata[HDR_ENGINES+:8] != 8'(ENGINES)) ||
       (axi.rdata[HDR_DEPTH+:4] != 4'(DEPTH)) ||
       (axi.rdata[HDR_CLASSES+:4] != 4'(CLASSES)) ||
-      (axi.rdata[HDR_TREES+:16] > MaxTrees);
+      (axi.rdata[HDR_TREES+:16] > MaxTrees) ||
+      ((axi.rdata[HdrSlots+:8] != 8'(SLOTS)) && (axi.rdata[HdrSlots+:8] != 8'd0));
 
   assign length_bad = (axi.rdata[HDR_LENGTH+:32] != ImageBytes) || !length_match;
 
