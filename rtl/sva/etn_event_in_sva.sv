@@ -210,7 +210,7 @@ module etn_event_in_sva
   // Error pulses trail their cycle by one, so a playback crossing shows none
   // from its cycle 1 to the next cycle 0.
   a_play_no_input_error :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(play_now) |-> !input_error);
+  assert property (@(posedge clk) disable iff (!rst_n) play_now |=> !input_error);
 
   a_play_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -251,9 +251,7 @@ module etn_event_in_sva
 
   a_late_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
-    meta_valid && meta_status == EV_LATE |-> $past(
-      err_late
-  ));
+    !err_late |=> !(meta_valid && meta_status == EV_LATE));
 
   a_missing_label :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -261,9 +259,7 @@ module etn_event_in_sva
 
   a_missing_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
-    meta_valid && meta_status == EV_MISSING |-> $past(
-      err_missing
-  ));
+    !err_missing |=> !(meta_valid && meta_status == EV_MISSING));
 
   // ---------------------------------------------------------------------------
   // Orbit errors

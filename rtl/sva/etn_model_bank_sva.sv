@@ -83,6 +83,7 @@ module etn_model_bank_sva
   logic                              activation_made;
   swap_cause_e                       expected_refusal;
   logic            [MODEL_BANKS-1:0] valid_q;
+  logic                              active_q;
   logic            [MODEL_BANKS-1:0] reading_q;
   logic                              crossing_bank     [ 1 << TAG_W];
   logic                              crossing_valid    [ 1 << TAG_W];
@@ -154,6 +155,7 @@ module etn_model_bank_sva
       taken_q           <= '0;
       activation_bank_q <= 1'b0;
       valid_q           <= '0;
+      active_q          <= 1'b0;
       reading_q         <= '0;
       cycle_q           <= 0;
       taken_once_q      <= '0;
@@ -166,6 +168,7 @@ module etn_model_bank_sva
       cycle0_q      <= cycle0;
       orbit_count_q <= orbit_count;
       valid_q       <= valid;
+      active_q      <= active;
       reading_q     <= reading;
       cycle_q       <= cycle_q + 1;
       scrub_q       <= scrub_now;
@@ -213,24 +216,22 @@ module etn_model_bank_sva
   // Swap point
   // ---------------------------------------------------------------------------
   a_swap_point :
-  assert property (@(posedge clk) disable iff (!rst_n) swap_done |-> $past(
-      first_phase && bx == '0 && orbit_boundary
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(first_phase && bx == '0 && orbit_boundary) |=> !swap_done);
 
   a_swap_when_due :
   assert property (@(posedge clk) disable iff (!rst_n)
     due_now |=> !swap_pending && (swap_done || swap_err));
 
   a_swap_only_when_due :
-  assert property (@(posedge clk) disable iff (!rst_n) swap_done |-> $past(due_now));
+  assert property (@(posedge clk) disable iff (!rst_n) !due_now |=> !swap_done);
 
   a_swap_flips :
-  assert property (@(posedge clk) disable iff (!rst_n) swap_done |-> active != $past(active));
+  assert property (@(posedge clk) disable iff (!rst_n) swap_done |-> active != active_q);
 
   a_swap_done_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) swap_done |-> swap_cause == SC_DONE || $past(
-      swap_req
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !swap_req |=> !swap_done || swap_cause == SC_DONE);
 
   // Without a valid shadow no swap can be pending, so the target cancel of a
   // due swap never happens
@@ -332,11 +333,10 @@ module etn_model_bank_sva
 
   // A scrub crossing of a bank never meets a commit into it
   a_scrub_commit_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) cycle0_q && scrub_q |-> !($past(
-      commit
-  ) && $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit |=> !(cycle0_q && scrub_q && taken_bank == $past(
       commit_bank
-  ) == taken_bank));
+  )));
 
   // ---------------------------------------------------------------------------
   // Crossing banks
@@ -366,9 +366,7 @@ module etn_model_bank_sva
   assert property (@(posedge clk) disable iff (!rst_n) feat_lead |=> feat_valid && feat_beat == '0);
 
   a_beat0_after_lead :
-  assert property (@(posedge clk) disable iff (!rst_n) feat_valid && feat_beat == '0 |-> $past(
-      feat_lead
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !feat_lead |=> !(feat_valid && feat_beat == '0));
 
 endmodule : etn_model_bank_sva
 

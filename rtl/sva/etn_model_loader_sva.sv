@@ -133,7 +133,7 @@ module etn_model_loader_sva
   assert property (@(posedge clk) disable iff (!rst_n) we |-> load_busy);
 
   a_no_write_after_error :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(load_drain) |-> !we);
+  assert property (@(posedge clk) disable iff (!rst_n) load_drain |=> !we);
 
   // ---------------------------------------------------------------------------
   // Node parity and injection
@@ -188,7 +188,7 @@ module etn_model_loader_sva
   assert property (@(posedge clk) disable iff (!rst_n) start |=> load_busy && !model_ok);
 
   a_model_ok_at_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(model_ok) |-> $past(load_done));
+  assert property (@(posedge clk) disable iff (!rst_n) !model_ok && !load_done |=> !model_ok);
 
   a_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -208,11 +208,8 @@ module etn_model_loader_sva
   assert property (@(posedge clk) disable iff (!rst_n) load_err |=> !load_err);
 
   a_busy_end :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
-      load_busy
-  ) |-> $past(
-      load_done || load_err
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_busy && !load_done && !load_err |=> load_busy);
 
   a_result_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (load_done || load_err) |-> load_busy);
@@ -309,11 +306,10 @@ module etn_model_loader_sva
   // A request may be withdrawn only before the port has put it on the pins,
   // and only once the load has ended
   a_ar_withdraw :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      arvalid && !arready
-  ) && !arvalid |-> $past(
-      !arshown
-  ) && load_drain);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid && !arready |=> arvalid || (load_drain && !$past(
+      arshown
+  )));
 
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready && arshown |=> arvalid && $stable(
@@ -370,13 +366,26 @@ module etn_model_loader_sva
       (model_line != '0) && (model_stride >= model_line);
   assign reads_on = load_busy && !load_drain && !load_wait;
 
+  // Copies compared in the cycle after a reset are reset with the design,
+  // because after a reset of one cycle they would still hold the state from
+  // before it
   always_ff @(posedge clk) begin
-    accepted_q    <= accepted;
+    if (!rst_n) begin
+      accepted_q    <= 1'b0;
+      commit_q      <= 1'b0;
+      commit_bank_q <= 1'b0;
+      valid_q       <= '0;
+    end else begin
+      accepted_q    <= accepted;
+      commit_q      <= commit;
+      commit_bank_q <= commit_bank;
+      valid_q       <= valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     target_q      <= target;
     target_read_q <= target_read;
-    commit_q      <= commit;
-    commit_bank_q <= commit_bank;
-    valid_q       <= valid;
     if (start) valid_start <= valid;
   end
 
@@ -454,7 +463,7 @@ module etn_model_loader_sva
       opens && int'(cut_room) >= AXI_MAX_BEATS |=> new_request);
 
   a_wait_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(load_wait) |-> accepted_q);
+  assert property (@(posedge clk) disable iff (!rst_n) !load_wait && !accepted |=> !load_wait);
 
   a_wait_abort :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -51,11 +51,17 @@ module etn_score_reduce_sva
   logic [ TAG_W-1:0] prev_tag;
   logic              prev_bank;
 
+  // The valid copy is reset with the leaf port, so that it never shows a
+  // slot from before a reset of one cycle
   always_ff @(posedge clk) begin
-    prev_valid <= leaf_valid;
-    prev_slot  <= leaf_slot;
-    prev_tag   <= leaf_tag;
-    prev_bank  <= leaf_bank;
+    if (!rst_n) prev_valid <= 1'b0;
+    else prev_valid <= leaf_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    prev_slot <= leaf_slot;
+    prev_tag  <= leaf_tag;
+    prev_bank <= leaf_bank;
   end
 
   a_slot_range :
