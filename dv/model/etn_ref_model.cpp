@@ -471,14 +471,17 @@ int RefModel::Impl::load(const std::vector<uint8_t>& bytes, const LoadRegs& regs
   // Header and length are both judged on word 0. A header fault is reported
   // first when both are wrong, following the order of the cause table.
   // Reserved bits and fields of classes at or above CLASSES are not checked.
+  // The 10-cycle mode takes SLOTS 10, or 0 from images older than the field.
   const uint8_t* header = bytes.data();
   uint64_t build_length = static_cast<uint64_t>(image_words(params)) * 16;
+  uint64_t slots = word_field(header, 112, 8);
   if (word_field(header, 0, 32) != kMagic || word_field(header, 32, 8) != kVersion ||
       word_field(header, 40, 8) != static_cast<uint64_t>(params.features) ||
       word_field(header, 48, 8) != static_cast<uint64_t>(params.engines) ||
       word_field(header, 56, 4) != static_cast<uint64_t>(params.depth) ||
       word_field(header, 60, 4) != static_cast<uint64_t>(params.classes) ||
-      word_field(header, 64, 16) > static_cast<uint64_t>(kSlots * params.engines))
+      word_field(header, 64, 16) > static_cast<uint64_t>(kSlots * params.engines) ||
+      (slots != 0 && slots != static_cast<uint64_t>(kSlots)))
     return kCauseHeader;
   uint64_t length = word_field(header, 80, 32);
   if (length != regs.length || length != build_length) return kCauseLength;

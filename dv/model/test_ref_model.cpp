@@ -501,6 +501,13 @@ void test_load_causes() {
       {"length field", 0, 80, 32, length + 16, 6},
       {"length field short", 0, 80, 32, length - 16, 6},
       {"header and length", 0, 32, 8, 3, 5},
+      {"slots 0", 0, 112, 8, 0, 1},
+      {"slots 10", 0, 112, 8, 10, 1},
+      {"slots 1", 0, 112, 8, 1, 5},
+      {"slots 9", 0, 112, 8, 9, 5},
+      {"slots 11", 0, 112, 8, 11, 5},
+      {"slots 20", 0, 112, 8, 20, 5},
+      {"slots 255", 0, 112, 8, 255, 5},
   };
   for (const Case& c : cases) {
     std::vector<uint8_t> image = good;
