@@ -967,6 +967,24 @@ reset_boundary       F64_E16_D6_C4,       reset in the boundary cycle of a due s
                                           before cycle T_SCORE of the last crossing that
                                           took bank 1 and must not wait, STATUS at w + 1
                                           and w + 3, first AR in w + 1
+load_slots           F64_E16_D6_C4,       images of the build's length and a right CRC
+                     F16_E4_D4_C1         with SLOTS 9, 1, 11, 20 and 255, loaded with RUN
+                                          clear and no bank valid, and SLOTS 9, 20 and
+                                          255 into the valid shadow of a running model.
+                                          Each must end with cause HEADER, LOAD_ERR
+                                          alone, MODEL_OK and the target's valid bit
+                                          clear, and words of that bank masked. A SWAP
+                                          after each shadow load is refused (NO_SHADOW).
+                                          SLOTS 10 and 0 commit, the first activated and
+                                          the last swapped in
+reset_one_cycle      F64_E16_D6_C4,       resets of exactly one cycle in mid-traffic at a
+                     F16_E4_D4_C1         random phase: with both banks valid, with the
+                                          first load after a reset reading and no bank
+                                          valid, and with a shadow load reading beside a
+                                          valid active bank. STATUS is read twice and
+                                          ORBIT_LEN written from the first cycle with
+                                          ``rst_n`` high. STATUS must read 0 and the write
+                                          must act. Loads, a swap and traffic follow
 ==================== ==================== =================================================
 
 The cycle-exact cases run at the reduced build, because the bank control does
@@ -974,6 +992,9 @@ not depend on the build parameters other than T_SCORE, which sets the wait of
 a load after a swap. load_after_swap runs at the default build for that wait
 as well, and so does reset_boundary, whose LOAD must be written before cycle
 T_SCORE of the last crossing before the reset.
+load_slots and reset_one_cycle run at both builds, because the image length,
+and with it the reads in flight when word 0 fails or a reset cuts a load,
+depends on the build.
 
 8.3 Random run
 --------------

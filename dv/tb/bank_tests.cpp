@@ -63,7 +63,7 @@ const char* const kRandomKindNames[kRandomKinds] = {
 void Bench::add_bank_tests(std::map<std::string, void (Bench::*)()>& tests) {
   for (const char* name : {"swap", "shadow_load", "load_after_swap", "first_load", "reload_run_clear", "refusals",
                            "shadow_slverr", "meetings", "play_swap", "bank_random", "swap_stages", "refusal_cycles",
-                           "reset_boundary"})
+                           "reset_boundary", "load_slots", "reset_one_cycle"})
     tests[name] = &Bench::test_bank;
 }
 
@@ -1972,6 +1972,188 @@ void Bench::test_bank() {
     }
 
     // ===========================================================================
+    // SLOTS field of the image header
+    // ===========================================================================
+    // The 10-cycle mode takes SLOTS 10 and 0, and a load of any other value
+    // ends with cause HEADER on word 0. Every image here has the length of
+    // the build and a CRC computed after the edit, so only SLOTS can fail it.
+    // The refused values are loaded first with RUN clear and no bank valid,
+    // and then into the valid shadow of a running model.
+    LoadSpec slots_spec(const std::vector<uint8_t>& image, uint32_t slots, uint32_t base, const std::string& label) {
+      LoadSpec spec = b.spec_of(image, base, label);
+      set_bits(spec.image.data(), 112, 8, slots);
+      refresh_crc(spec.image);
+      return spec;
+    }
+
+    void refused_slots(const std::vector<uint8_t>& image, uint32_t slots, const std::string& where) {
+      std::string label = "SLOTS " + std::to_string(slots) + " " + where;
+      LoadSpec spec = slots_spec(image, slots, kFourthBase, label);
+      int target = 1 - active;
+      b.load(spec);
+      if (b.expected_cause_ != static_cast<int>(ETN_CAUSE_HEADER))
+        b.fail(label + ": the reference model gives cause " + std::to_string(b.expected_cause_) + ", expected HEADER");
+      loaded(target, b.load_cycle_);
+
+      // cause HEADER, LOAD_ERR alone, MODEL_OK and the target's valid bit clear
+      uint32_t mask = kBankFields | kLoadFields | kCauseField;
+      expect_status(bank_bits() | (ETN_CAUSE_HEADER << 4), mask, label);
+      expect_irq(ETN_IRQ_LOAD_ERR, kIrqLoad, label);
+      std::printf("note: load_slots: %s: bank %d left invalid, %llu beats read, the first in cycle %llu\n",
+                  label.c_str(), target, static_cast<unsigned long long>(b.mem_.loader_beats()),
+                  static_cast<unsigned long long>(b.mem_.first_beat_cycle()));
+    }
+
+    int accepted_slots(const std::vector<uint8_t>& image, uint32_t slots, uint32_t base, const std::string& where) {
+      std::string label = "SLOTS " + std::to_string(slots) + " " + where;
+      LoadSpec spec = slots_spec(image, slots, base, label);
+      int loaded_image = load_shadow(spec);
+      b.wait_until([&] { return !b.model_.activating(); }, kSwapLimit, label + ": activation");
+      if (b.expected_cause_ != static_cast<int>(ETN_CAUSE_OK))
+        b.fail(label + ": the reference model gives cause " + std::to_string(b.expected_cause_) + ", expected OK");
+      expect_status(bank_bits() | ETN_STATUS_MODEL_OK | (ETN_CAUSE_OK << 4), kBankFields | kLoadFields | kCauseField,
+                    label);
+      expect_irq(ETN_IRQ_LOAD_DONE, kIrqLoad, label);
+      return loaded_image;
+    }
+
+    void test_load_slots() {
+      const uint32_t refused_first[] = {9, 1, 11, 20, 255};
+      const uint32_t refused_shadow[] = {9, 20, 255};
+      measure_lag();
+      b.write(ETN_ORBIT_LEN, kBankOrbit);
+      start_stream();
+      run_to(5);
+
+      // no bank valid and RUN clear
+      for (uint32_t slots : refused_first) refused_slots(b.image_, slots, "with no bank valid");
+      run_to(b.crossing() + 10);
+      accepted_slots(b.image_, 10, kImageBase, "with no bank valid");
+      set_run(true);
+      run_to(b.crossing() + 20);
+
+      // the shadow of a running model, valid before each refused load
+      accepted_slots(b.second_image_, 0, kSecondBase, "into the shadow");
+      for (uint32_t slots : refused_shadow) {
+        refused_slots(b.second_image_, slots, "into the valid shadow");
+        run_to(b.crossing() + 5);
+        refuse(ETN_CTRL_SWAP, ETN_SWAP_NO_SHADOW, 1, "SWAP after SLOTS " + std::to_string(slots));
+        accepted_slots(b.second_image_, slots == 20 ? 10 : 0, kThirdBase, "into the shadow again");
+      }
+
+      // the last shadow model is swapped in and triggers
+      uint32_t orbit = orbit_ahead();
+      uint64_t due = request_swap(orbit, orbit);
+      timed_swap(due, 1, static_cast<int64_t>(orbit) * kBankOrbit, "swap after the SLOTS loads");
+      end_run("load_slots");
+    }
+
+    // ===========================================================================
+    // One-cycle resets
+    // ===========================================================================
+    // A reset is the cycles in which rst_n is sampled low, so one cycle is a
+    // whole reset. It is placed in mid-traffic at a random phase, with both
+    // banks valid, with the first load after a reset reading and no bank valid,
+    // and with a shadow load reading beside a valid active bank. STATUS is read
+    // twice and ORBIT_LEN written from the first cycle with rst_n high, and
+    // STATUS must read its reset value 0 in both reads.
+    void one_cycle_reset(const std::string& label, bool reading, int valid_banks) {
+      idle_port();
+      b.idle(b.pick(kPhases));
+      bool busy = b.model_.load_running();
+      std::array<bool, 2> valid_before = {b.model_.bank_valid(0), b.model_.bank_valid(1)};
+      int count = (valid_before[0] ? 1 : 0) + (valid_before[1] ? 1 : 0);
+      if (busy != reading || count != valid_banks || !b.model_.locked() || !b.stream_.running())
+        b.fail(label + ": before the reset the load is " + (busy ? "running" : "idle") + " with " +
+               std::to_string(count) + " banks valid, the case was not exercised");
+      std::array<ReadHandle, 2> reads;
+      WriteHandle first;
+      uint64_t low = b.cycle_;
+      uint64_t released = 0;
+      reset_now(1, [&] {
+        released = b.cycle_;
+        for (ReadHandle& read : reads) {
+          read = b.axil_.read(ETN_STATUS, 0);
+          read->r_hold = 0;
+        }
+        first = b.axil_.write(ETN_ORBIT_LEN, kBankOrbit, 0xF, 0, 0);
+        first->b_hold = 0;
+      });
+      b.wait_until([&] { return reads[1]->done && first->done; }, kAccessLimit, "accesses after the reset");
+      if (released != low + 1) throw std::logic_error(label + ": reset of " + std::to_string(released - low) + " cycles");
+      if (reads[0]->ar_cycle != released)
+        b.fail(label + ": STATUS read presented in the first cycle " + std::to_string(released) +
+               " after the reset was accepted in cycle " + std::to_string(reads[0]->ar_cycle));
+      if (first->accept_cycle != released + static_cast<uint64_t>(lag))
+        b.fail(label + ": ORBIT_LEN write presented in the first cycle " + std::to_string(released) +
+               " was accepted in cycle " + std::to_string(first->accept_cycle) + ", expected " +
+               std::to_string(released + static_cast<uint64_t>(lag)));
+      for (const ReadHandle& read : reads)
+        if (read->rdata != 0)
+          b.fail(label + ": STATUS in cycle " + std::to_string(read->ar_cycle) + " after the reset in cycle " +
+                 std::to_string(low) + " reads " + hex(read->rdata) + ", expected its reset value 0");
+      if (b.read(ETN_ORBIT_LEN) != kBankOrbit) b.fail(label + ": ORBIT_LEN written in the first cycle was lost");
+      std::printf("note: reset_one_cycle: %s: rst_n low in cycle %llu only, load %s, valid banks before %d%d, STATUS "
+                  "read in cycles %llu and %llu, ORBIT_LEN written in cycle %llu\n",
+                  label.c_str(), static_cast<unsigned long long>(low), busy ? "reading" : "idle",
+                  valid_before[0] ? 1 : 0, valid_before[1] ? 1 : 0,
+                  static_cast<unsigned long long>(reads[0]->ar_cycle),
+                  static_cast<unsigned long long>(reads[1]->ar_cycle),
+                  static_cast<unsigned long long>(first->write_cycle));
+    }
+
+    // a load begun and left while its reads are outstanding
+    void load_reading(const LoadSpec& spec) {
+      int target = 1 - active;
+      b.begin_load(spec);
+      loaded(target, b.load_cycle_);
+      uint64_t beats = spec.image.size() / 16 / 3;
+      b.wait_until([&] { return b.mem_.loader_beats() >= beats && b.mem_.outstanding() > 0; }, kLoadLimit,
+                   spec.label + ": reads outstanding");
+      if (!b.model_.load_running()) throw std::logic_error(spec.label + ": the load is not running");
+    }
+
+    void test_reset_one_cycle() {
+      measure_lag();
+
+      // both banks valid, no load
+      begin_with_model();
+      run_to(12);
+      load_shadow(b.second_load("second model in the shadow"));
+      run_to(b.crossing() + 8);
+      if (!valid[0] || !valid[1]) throw std::logic_error("reset_one_cycle: both banks must be valid");
+      one_cycle_reset("both banks valid", false, 2);
+
+      // the first load after the reset, reading, no bank valid
+      set_run(true);
+      start_stream();
+      run_to(6);
+      LoadSpec first = b.good_load();
+      first.label = "first load, cut by a one-cycle reset";
+      load_reading(first);
+      one_cycle_reset("first load reading", true, 0);
+
+      // a shadow load reading beside the active bank
+      load_shadow(b.good_load());
+      set_run(true);
+      start_stream();
+      run_to(12);
+      load_reading(b.second_load("shadow load, cut by a one-cycle reset"));
+      one_cycle_reset("shadow load reading", true, 1);
+
+      // the block loads, swaps and triggers again
+      load_shadow(b.good_load());
+      set_run(true);
+      start_stream();
+      run_to(12);
+      load_shadow(b.second_load("second model after the resets"));
+      uint32_t orbit = orbit_ahead();
+      uint64_t due = request_swap(orbit, orbit);
+      timed_swap(due, 1, static_cast<int64_t>(orbit) * kBankOrbit, "swap after the resets");
+      end_run("reset_one_cycle");
+    }
+
+    // ===========================================================================
     // Long random run
     // ===========================================================================
     // Loads, aborts, SWAP_ORBIT writes, swaps, RUN changes and resets are placed
@@ -2766,6 +2948,8 @@ void Bench::test_bank() {
   else if (name == "swap_stages") scenario.test_swap_stages();
   else if (name == "refusal_cycles") scenario.test_refusal_cycles();
   else if (name == "reset_boundary") scenario.test_reset_boundary();
+  else if (name == "load_slots") scenario.test_load_slots();
+  else if (name == "reset_one_cycle") scenario.test_reset_one_cycle();
   else throw std::invalid_argument("no bank scenario '" + name + "'");
 }
 
