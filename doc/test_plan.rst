@@ -714,6 +714,7 @@ reset_writes             etn_top_cover         reset after a cycle with write re
                                                outstanding
 reset_stream             etn_top_cover         reset after a stream beat, locked
 reset_load               etn_top_cover         reset during a load
+reset_load_one           etn_top_cover         reset of exactly one cycle during a load
 reset_spy                etn_top_cover         reset with SPY_BUSY set
 reset_play               etn_top_cover         reset with PLAY_BUSY set
 reset_first_write        etn_top_cover         register write half accepted in the first

@@ -312,6 +312,8 @@ module etn_top_cover
   cover property (@(posedge clk) (rst_n && locked && s_axis_tvalid) ##1 !rst_n);
   reset_load :
   cover property (@(posedge clk) (rst_n && load_busy) ##1 !rst_n);
+  reset_load_one :
+  cover property (@(posedge clk) (rst_n && load_busy) ##1 !rst_n ##1 rst_n);
   reset_spy :
   cover property (@(posedge clk) (rst_n && spy_busy) ##1 !rst_n);
   reset_play :
