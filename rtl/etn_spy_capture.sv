@@ -78,7 +78,7 @@ module etn_spy_capture
   logic                     full_q;
   logic                     parked_q;
   logic                     restart_q;
-  logic [FRAME_STORE_W-1:0] ring_q;
+  logic [FRAME_COUNT_W-1:0] ring_q;
   logic [         OccW-1:0] occupancy_q;
 
   logic                     admit_cycle;
@@ -117,16 +117,15 @@ module etn_spy_capture
   // ---------------------------------------------------------------------------
   // Ring position
   // ---------------------------------------------------------------------------
-  // The ring steps with the SPY_FRAMES of the frame just opened. A ring made
-  // shorter than the next position restarts at store 0.
+  // The position after the last frame is kept unwrapped and wrapped against
+  // the SPY_FRAMES of the next frame start, because a write between the two
+  // starts can grow or shrink the ring.
   logic [FRAME_STORE_W-1:0] ring_pos;
   logic [FRAME_COUNT_W-1:0] ring_step;
-  logic [FRAME_STORE_W-1:0] ring_next;
   logic [FRAME_STORE_W-1:0] store;
 
-  assign ring_pos  = (renumber_q || {1'b0, ring_q} >= frames) ? '0 : ring_q;
+  assign ring_pos  = (renumber_q || ring_q >= frames) ? '0 : ring_q[FRAME_STORE_W-1:0];
   assign ring_step = {1'b0, ring_pos} + 1'b1;
-  assign ring_next = (ring_step >= frames) ? '0 : ring_step[FRAME_STORE_W-1:0];
   assign store     = park_mode ? park : ring_pos;
 
   // ---------------------------------------------------------------------------
@@ -154,7 +153,7 @@ module etn_spy_capture
         full_q     <= line_full;
         parked_q   <= park_mode;
         restart_q  <= renumber_q;
-        ring_q     <= ring_next;
+        ring_q     <= ring_step;
       end
     end else if (admit_cycle) begin
       left_q <= left_q - 1'b1;

@@ -13,7 +13,7 @@ module etn_spy_capture_cover
     input logic                     park_mode,
     input logic                     parked,
     input logic [FRAME_COUNT_W-1:0] frames,
-    input logic [FRAME_STORE_W-1:0] ring_next
+    input logic [FRAME_COUNT_W-1:0] ring_step
 );
 
   spy_truncated :
@@ -23,7 +23,7 @@ module etn_spy_capture_cover
   // parked frame, so the ring wraps while parked
   spy_park_wrap :
   cover property (@(posedge clk) disable iff (!rst_n)
-      open_now && park_mode && parked && ring_next == '0 && frames > FRAME_COUNT_W'(1));
+      open_now && park_mode && parked && ring_step == frames && frames > FRAME_COUNT_W'(1));
 
 endmodule : etn_spy_capture_cover
 
@@ -35,5 +35,5 @@ bind etn_spy_capture etn_spy_capture_cover u_etn_spy_capture_cover (
     .park_mode(park_mode),
     .parked   (parked_q),
     .frames   (frames),
-    .ring_next(ring_next)
+    .ring_step(ring_step)
 );
