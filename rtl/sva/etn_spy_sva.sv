@@ -45,15 +45,18 @@ module etn_spy_sva
 
   localparam int BEATS = beats_of(FEATURES);
   localparam int LineBeats = BEATS + 1;
-  // Proofs run short traces, so the trackers are cut down there and their
-  // fill is proved to stay in range.
+  // A full buffer holds SPY_BUF_BEATS one-beat lines. The line tracker is a
+  // ring indexed from its head, so it takes the next power of two above that
+  // and never writes over its head. Proofs run short traces, so the trackers
+  // are cut down there and their fill is proved to stay in range.
 `ifdef FORMAL
   localparam int Lines = 32;
   localparam int Written = 16;
 `else
-  localparam int Lines = SPY_BUF_BEATS;
+  localparam int Lines = 1 << $clog2(SPY_BUF_BEATS + 1);
   localparam int Written = 128;
 `endif
+  localparam int MaxLines = (Lines - 1 < SPY_BUF_BEATS) ? Lines - 1 : SPY_BUF_BEATS;
   localparam int LinesW = $clog2(Lines);
   localparam int WrittenW = $clog2(Written);
   localparam int CountW = 16;
@@ -286,7 +289,7 @@ module etn_spy_sva
       refuse |-> reserved + slot_beats > SPY_BUF_BEATS);
 
   a_lines_tracked :
-  assert property (@(posedge clk) disable iff (!rst_n) line_fill >= 0 && line_fill <= Lines);
+  assert property (@(posedge clk) disable iff (!rst_n) line_fill >= 0 && line_fill <= MaxLines);
 
   // ---------------------------------------------------------------------------
   // Descriptors and complete lines
@@ -390,7 +393,7 @@ module etn_spy_sva
 
   f_tracked :
   assert property (@(posedge clk) !rst_n ||
-      (line_fill >= 0 && line_fill < Lines && done_fill >= 0 && done_fill < Written));
+      (line_fill >= 0 && line_fill <= MaxLines && done_fill >= 0 && done_fill < Written));
 
   f_aw_held :
   assert property (@(posedge clk) !rst_n || aw_kept);
