@@ -45,16 +45,18 @@ module etn_spy_sva
 
   localparam int BEATS = beats_of(FEATURES);
   localparam int LineBeats = BEATS + 1;
-  // A full buffer holds SPY_BUF_BEATS one-beat lines. The line tracker is a
-  // ring indexed from its head, so it takes the next power of two above that
-  // and never writes over its head. Proofs run short traces, so the trackers
-  // are cut down there and their fill is proved to stay in range.
+  // The trackers are rings indexed from their head, so each takes a power of
+  // two above its largest fill and never writes over its head. A full buffer
+  // holds SPY_BUF_BEATS one-beat lines. A frame of up to 2^16 - 1 lines is
+  // written before its status record, and lines of the next frames may
+  // follow it before the record. Proofs run short traces, so the trackers are
+  // cut down there and their fill is proved to stay in range.
 `ifdef FORMAL
   localparam int Lines = 32;
   localparam int Written = 16;
 `else
   localparam int Lines = 1 << $clog2(SPY_BUF_BEATS + 1);
-  localparam int Written = 128;
+  localparam int Written = 1 << (FRAME_LINES_W + 1);
 `endif
   localparam int MaxLines = (Lines - 1 < SPY_BUF_BEATS) ? Lines - 1 : SPY_BUF_BEATS;
   localparam int LinesW = $clog2(Lines);
