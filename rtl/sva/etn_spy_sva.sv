@@ -370,18 +370,11 @@ module etn_spy_sva
       !spy_busy |-> line_fill == 0 && done_fill == 0 && outstanding == 0);
 
   a_start_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) spy_start |-> $past(
-      admit_cycle, 1
-  ) || $past(
-      admit_cycle, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !admit_cycle ##1 !admit_cycle |=> !spy_start);
 
   a_skip_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) spy_skip |-> $past(
-      admit_cycle, 1
-  ) || $past(
-      admit_cycle, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !admit_cycle ##1 !admit_cycle |=> !spy_skip);
 `endif
 
   // ---------------------------------------------------------------------------
