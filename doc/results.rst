@@ -463,8 +463,8 @@ IRQ_STATUS reads     22,188
 ===================  ======
 
 ERR_PLAY and the PLAY_ERR bit of a read error are compared within a window
-of 2 and 10 cycles, because the specification gives them no exact counting
-cycle. LOAD_DONE and LOAD_ERR are compared after each load and in
+of 2 and 10 cycles, because the testbench does not model the cycles that
+the specification gives them. LOAD_DONE and LOAD_ERR are compared after each load and in
 abort_commit_f16, not in every IRQ_STATUS read.
 
 5.2 Seed sweep

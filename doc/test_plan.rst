@@ -103,8 +103,8 @@ their error traffic, read ERR_MISSING at every phase while every crossing is
 missing, and clear it and INPUT_ERR at every phase. Each run prints the
 number of counter reads compared in this way and how many of them fell within
 two cycles of a decision. ERR_PLAY is left out of the compare in the two
-cycles after a playmiss crossing, because section 11.2 gives no exact
-counting cycle for it.
+cycles after a playmiss crossing, because the harness does not model the
+counting cycle that section 11.2 gives it.
 
 The register mirror of the harness applies WSTRB through the strobe rules of
 the reference model (``etn::write_register``), which the model self-test
@@ -282,7 +282,8 @@ IRQ_STATUS, and skip a cycle only while an event or clear of an enabled bit
 may still land. PLAY_START, PLAY_DONE and the PLAY_ERR of a playmiss crossing
 are mirrored at their exact set cycle, so only read errors leave PLAY_ERR
 unsettled, for up to 10 cycles or until the next clear when a clear falls
-inside that window.
+inside that window. The harness does not model the set cycle of a read error
+that section 11.2 gives.
 
 Every playback run also checks the loader bound of section 9.3. A loader AR
 whose request was put on the pins after the enable, while PLAY_EN is set,
@@ -1075,9 +1076,8 @@ past its 20,000 crossings until every kind has occurred, up to three times
 that length. It prints the crossing at which each kind first occurred.
 
 No LOAD or SWAP is written while a failed or aborted load drains its reads.
-The specification does not give the cycle at which the drain ends (section
-9.2), so the outcome of such a command is not known, and the run reads STATUS
-until BUSY is clear before its next action.
+The harness does not model the cycle at which the drain ends (section 9.2),
+so the run reads STATUS until BUSY is clear before its next action.
 
 The run is swept over seeds at both builds with ``make sweep SEEDS=1-20
 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'``, which
