@@ -189,10 +189,14 @@ void SpyModel::open_frame(uint64_t cycle, uint64_t seq, const SpyRegs& regs, boo
   frame.info.serial = serial_++;
   frame.info.number = number_++;
 
-  // A ring shortened below the position restarts at store 0
-  if (position_ >= regs.frames) position_ = 0;
+  // The ring position steps from that of the frame before against the
+  // SPY_FRAMES of this start, so a ring grown right after a wrap goes on to
+  // the next store instead of store 0.
+  if (frame.info.number == 0 || position_ + 1 >= regs.frames)
+    position_ = 0;
+  else
+    ++position_;
   frame.info.store = regs.park ? (regs.park_store & 0x1Fu) : position_;
-  position_ = position_ + 1 >= regs.frames ? 0 : position_ + 1;
 
   frame.info.first_seq = seq;
   frame.info.planned = regs.lines;

@@ -204,7 +204,7 @@ class SpyModel {
   uint64_t last_seq_ = 0;
   uint64_t next_start_ = 0;
   uint32_t number_ = 0;
-  uint32_t position_ = 0;
+  uint32_t position_ = 0;  // ring position of the last frame opened
   uint64_t serial_ = 0;
   SpyRegs held_;
   bool held_scores_ = false;

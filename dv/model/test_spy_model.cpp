@@ -5,6 +5,7 @@
 #include "etn_spy_model.h"
 
 #include <cstdio>
+#include <iterator>
 #include <string>
 #include <vector>
 
@@ -374,6 +375,37 @@ void test_park() {
         "park: new enable restarts frame number and ring position");
 }
 
+// ---------------------------------------------------------------------------
+// SPY_FRAMES changed between frame starts
+// ---------------------------------------------------------------------------
+// Scores-mode frames of one line, with SPY_FRAMES set before the admission
+// of chosen frames. Each store is the one before plus one, or 0 when that is
+// not below the SPY_FRAMES of its own start.
+void test_ring_change() {
+  Bench bench;
+  SpyRegs regs = full_regs();
+  regs.scores = true;
+  regs.lines = 1;
+  regs.frames = 1;
+  const struct {
+    uint64_t seq;
+    uint32_t frames;
+  } changes[] = {{2, 4}, {9, 2}, {11, 32}, {14, 3}, {17, 2}};
+  const uint32_t stores[] = {0, 0, 1, 2, 3, 0, 1, 2, 3, 0, 1, 2, 3, 4, 0, 1, 2, 0, 1};
+  size_t next = 0;
+  for (uint64_t seq = 0; seq < 19; ++seq) {
+    if (next < std::size(changes) && changes[next].seq == seq) regs.frames = changes[next++].frames;
+    bench.model.admit(admission(seq), seq, regs, false);
+  }
+  std::vector<etn::SpyFrameInfo> frames = bench.model.unfinished();
+  check_eq(frames.size(), 19, "ring: frames opened");
+  for (size_t i = 0; i < frames.size() && i < 19; ++i) {
+    check_eq(frames[i].store, stores[i], "ring: store of frame " + std::to_string(i));
+    check_eq(frames[i].status_addr, 0x80000 + 16 * stores[i], "ring: record address of frame " + std::to_string(i));
+  }
+  check(bench.quiet("ring"), "ring: no report");
+}
+
 }  // namespace
 
 int main() {
@@ -383,6 +415,7 @@ int main() {
   test_truncation();
   test_skip();
   test_park();
+  test_ring_change();
   std::printf("test_spy_model: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
