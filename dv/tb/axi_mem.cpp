@@ -144,7 +144,7 @@ void AxiMem::drive(AxiManagerIn& pins, uint64_t cycle) {
     return;
   }
 
-  arready_ = !chance(backpressure_);
+  arready_ = !chance(ar_pressure_ < 0 ? backpressure_ : ar_pressure_);
   bool stalled = cycle >= stall_from_ && cycle < stall_to_;
   bool aw_pressed = write_chance(aw_pressure_);
   bool w_pressed = write_chance(w_pressure_);

@@ -79,6 +79,7 @@ class AxiMem {
   // settings
   void set_latency(int cycles) { latency_ = cycles; }
   void set_backpressure(int percent) { backpressure_ = percent; }
+  void set_ar_backpressure(int percent) { ar_pressure_ = percent; }  // ARREADY only, -1 follows set_backpressure
   void inject(uint32_t addr, uint32_t resp) { inject_addr_ = addr; inject_resp_ = resp; inject_on_ = true; }
   void clear_inject() { inject_on_ = false; }
 
@@ -191,6 +192,7 @@ class AxiMem {
   std::mt19937_64 rng_;
   int latency_ = 8;
   int backpressure_ = 0;
+  int ar_pressure_ = -1;
 
   std::unordered_map<uint32_t, std::vector<uint8_t>> pages_;
 
