@@ -52,6 +52,7 @@ void PlayModel::reset() {
   candidate_frame_ = 0;
   lines_.clear();
   taken_ = 0;
+  take_cycles_.clear();
 }
 
 // A rule broken by every read of a kind would flood the log, so each rule is
@@ -102,6 +103,19 @@ void PlayModel::add_candidate() {
     candidates_[static_cast<uint32_t>(candidate_frame_ % held_.frames)] |= kRing;
 }
 
+// The stores open to a frame not read yet. A frame taken whole before any of
+// its reads was issued is never read, so the frame after it can be the next
+// one read. Its ring position is one further on, and the park stores are
+// those of the same window.
+std::map<uint32_t, int> PlayModel::allowed_stores(uint64_t frame) const {
+  std::map<uint32_t, int> allowed;
+  for (const auto& entry : candidates_) {
+    if (entry.second & kParked) allowed[entry.first] |= kParked;
+    if (entry.second & kRing) allowed[static_cast<uint32_t>(frame % held_.frames)] |= kRing;
+  }
+  return allowed;
+}
+
 // ---------------------------------------------------------------------------
 // Read requests
 // ---------------------------------------------------------------------------
@@ -118,7 +132,7 @@ void PlayModel::skip_taken(uint32_t address) {
       hit = held_.base + known->second * frame_bytes + offset == address;
       store = known->second;
     } else {
-      for (const auto& entry : candidates_)
+      for (const auto& entry : allowed_stores(frame))
         if (held_.base + entry.first * frame_bytes + offset == address) {
           hit = true;
           store = entry.first;
@@ -215,6 +229,7 @@ void PlayModel::accept_read(const PlayPins& pins, uint64_t cycle) {
   Read read{next_line_, next_beat_, count, 0, true};
   uint64_t first = next_line_ * beats_ + next_beat_;
   uint64_t last_line = (first + count - 1) / beats_;
+  check_taken(pins, cycle, read.line, read.first_beat, last_line);
   next_line_ = (first + count) / beats_;
   next_beat_ = static_cast<uint32_t>((first + count) % beats_);
   for (uint64_t line = read.line; line <= last_line; line++)
@@ -229,6 +244,36 @@ void PlayModel::accept_read(const PlayPins& pins, uint64_t cycle) {
                      std::to_string(kPlayBufferLines) + "-line buffer");
   reads_.push_back(read);
   stats_.max_outstanding = std::max(stats_.max_outstanding, static_cast<int>(reads_.size()));
+  take_cycles_.erase(take_cycles_.begin(), take_cycles_.lower_bound(next_line_));
+}
+
+// A line taken before its read is issued is not read. The second burst of a
+// line split at 4 KB belongs to a read already issued, so only the lines
+// that start in the burst are checked.
+void PlayModel::check_taken(const PlayPins& pins, uint64_t cycle, uint64_t first_line, uint32_t first_beat,
+                            uint64_t last_line) {
+  uint64_t line = first_beat ? first_line + 1 : first_line;
+  uint64_t worst = 0;
+  uint64_t worst_line = 0;
+  bool taken = false;
+  for (; line <= last_line && line < taken_; line++) {
+    auto found = take_cycles_.find(line);
+    if (found == take_cycles_.end()) continue;
+    uint64_t after = ar_shown_ >= found->second ? ar_shown_ - found->second : 0;
+    if (!taken || after > worst) {
+      worst = after;
+      worst_line = line;
+    }
+    taken = true;
+  }
+  if (!taken) return;
+  stats_.taken_reads++;
+  if (worst <= kPlayTakenShown) return;
+  stats_.late_reads++;
+  fault(cycle, "taken", "read at " + hex(pins.araddr) + " first shown in cycle " + std::to_string(ar_shown_) +
+                            " carries " + where(worst_line, 0) + ", taken in cycle " +
+                            std::to_string(ar_shown_ - worst) + ", " + std::to_string(worst) +
+                            " cycles before, above the " + std::to_string(kPlayTakenShown) + " allowed");
 }
 
 // ---------------------------------------------------------------------------
@@ -288,6 +333,7 @@ void PlayModel::take(uint64_t cycle, PlayOut& out) {
     stats_.switches++;
   }
   uint64_t line = taken_++;
+  take_cycles_[line] = cycle;
   out.take = true;
   out.line = line;
   out.frame = line / held_.lines;
@@ -330,6 +376,7 @@ PlayOut PlayModel::step(const PlayIn& in, uint64_t cycle) {
     enabled_ = false;
     source_ = false;
     lines_.clear();
+    take_cycles_.clear();
     candidates_.clear();
     for (Read& read : reads_) read.current = false;
     ar_pending_current_ = false;
@@ -349,6 +396,7 @@ PlayOut PlayModel::step(const PlayIn& in, uint64_t cycle) {
     next_beat_ = 0;
     taken_ = 0;
     lines_.clear();
+    take_cycles_.clear();
     stores_.clear();
     candidates_.clear();
     candidate_frame_ = 0;
@@ -369,6 +417,7 @@ PlayOut PlayModel::step(const PlayIn& in, uint64_t cycle) {
       fault(cycle, "stopped", "read request at " + hex(pins.araddr) + " presented while playback is " +
                        (busy() ? "draining after a disable" : "not enabled"));
     ar_pending_current_ = enabled_;
+    ar_shown_ = cycle;
   }
   if (request && pins.arready) accept_read(pins, cycle);
   ar_pending_ = request && !pins.arready;

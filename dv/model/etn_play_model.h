@@ -25,6 +25,10 @@ constexpr int      kPlayMaxBeats    = 16;
 constexpr int      kPlayBufferDelay = 2;
 constexpr uint32_t kPlayReadId      = 1;
 
+// Last cycle, counted from cycle 0 of a take, in which a playback read first
+// shown on the pins may still carry the taken line
+constexpr uint64_t kPlayTakenShown  = 2;
+
 // ---------------------------------------------------------------------------
 // Inputs of one cycle
 // ---------------------------------------------------------------------------
@@ -90,6 +94,8 @@ struct PlayStats {
   uint64_t beats = 0;
   uint64_t dropped_beats = 0;
   uint64_t skipped_lines = 0;  // taken before their read and never read
+  uint64_t taken_reads = 0;    // first shown after the take of a line they start
+  uint64_t late_reads = 0;     // the same, later than kPlayTakenShown
   uint64_t lines_buffered = 0;
   uint64_t error_lines = 0;
   uint64_t takes = 0;
@@ -151,8 +157,10 @@ class PlayModel {
   void reset();
   void fault(uint64_t cycle, const std::string& rule, const std::string& text);
   void add_candidate();
+  std::map<uint32_t, int> allowed_stores(uint64_t frame) const;
   void skip_taken(uint32_t address);
   void accept_read(const PlayPins& pins, uint64_t cycle);
+  void check_taken(const PlayPins& pins, uint64_t cycle, uint64_t first_line, uint32_t first_beat, uint64_t last_line);
   void accept_beat(const PlayPins& pins, uint64_t cycle, PlayOut& out);
   void take(uint64_t cycle, PlayOut& out);
   std::string where(uint64_t line, uint32_t beat) const;
@@ -173,6 +181,7 @@ class PlayModel {
   std::deque<Read> reads_;
   bool ar_pending_ = false;
   bool ar_pending_current_ = false;
+  uint64_t ar_shown_ = 0;  // first cycle of the request on the pins
   uint64_t next_line_ = 0;
   uint32_t next_beat_ = 0;
 
@@ -186,6 +195,7 @@ class PlayModel {
   // lines from the next one to take up to the last one read
   std::map<uint64_t, Line> lines_;
   uint64_t taken_ = 0;
+  std::map<uint64_t, uint64_t> take_cycles_;  // cycle 0 of each take from the next line to read on
 
   PlayStats stats_;
   std::map<std::string, uint64_t> rule_faults_;
