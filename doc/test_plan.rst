@@ -230,6 +230,17 @@ spy_lines1          one-line frames in full mode, above the write budget:
 spy_irq             each spy interrupt enabled alone and then all three, irq
                     compared in every cycle, bits cleared by the service,
                     SLVERR on a line and on a status write
+spy_ring            two-line frames with SPY_FRAMES written in cycle 11 of a
+                    frame's first crossing or earlier: grown from 1 to 4, 2
+                    to 32 and 1 to 2 right after a wrap, shrunk below and
+                    above the next position, each store also worked out from
+                    the rule of section 11.1
+spy_ring_f16        spy_ring at F16_E4_D4_C1
+spy_backlog         scores mode with SPY_LINES 2 and write responses 400
+                    cycles late, so 256 one-beat lines wait in the buffer:
+                    truncated and skipped frames as the model decides, no
+                    checker fires
+spy_backlog_f16     spy_backlog at F16_E4_D4_C1
 play_contig         contiguous frames at 400 ns over several rings
 play_strided        strided frames at 375 ns
 play_slow           read latency above the cover: playmiss, ERR_PLAY,
@@ -255,6 +266,12 @@ play_load_f32       play_load at F32_E5_D5_C2, four lines per read
 play_load_f64_e4    play_load at F64_E4_D4_C4
 play_load_bound_f16 play_load_bound at F16_E4_D4_C1 at its own limit of 105
                     cycles
+play_taken          strided playback far behind at 300 cycles of read
+                    latency, then a load beside it with ARREADY low in half
+                    of the cycles: no playback read for a line already taken
+                    (see below), every word and the playmiss count as the
+                    model gives
+play_taken_f16      play_taken at F16_E4_D4_C1 at 250 cycles
 play_strided_split  strided frames at 375 ns with stride 0x537, some lines
                     split at 4 KB: playmiss and ERR_PLAY as the model gives
 play_irq            each playback interrupt enabled alone and then all three,
@@ -283,6 +300,15 @@ may still land. PLAY_START, PLAY_DONE and the PLAY_ERR of a playmiss crossing
 are mirrored at their exact set cycle, so only read errors leave PLAY_ERR
 unsettled, for up to 10 cycles or until the next clear when a clear falls
 inside that window.
+
+Every playback run also checks the reads of lines already taken (section
+11.2). A playback read first shown on the pins more than 2 cycles after cycle
+0 of the take of a line that starts in it fails the run. The bound is
+kPlayTakenShown in dv/model/etn_play_model.h. The second burst of a line
+split at 4 KB belongs to a read issued with the first, so only lines that
+start in a burst are checked. When a whole frame is taken before any of its
+reads, the model lets the next read start in the frame after it, at its ring
+position or a park store of the same window.
 
 Every playback run also checks the loader bound of section 9.3. A loader AR
 whose request was put on the pins after the enable, while PLAY_EN is set,

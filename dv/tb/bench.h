@@ -810,6 +810,7 @@ class Bench {
   void test_play_load();
   void test_play_reset();
   void test_play_irq();
+  void test_play_taken();
 
   std::unique_ptr<etn::PlayModel> play_;
   std::vector<AxilRead*> play_reads_;

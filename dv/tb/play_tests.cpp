@@ -14,6 +14,8 @@ constexpr uint32_t kPlayAlignedBase = 0x64000003u;  // low bits ignored, no line
 constexpr uint32_t kPlayOtherBase   = 0x70000000u;
 constexpr uint32_t kPlayParkBase    = 0x68000000u;
 constexpr uint32_t kPlayResetBase   = 0x58000000u;
+constexpr uint32_t kPlayTakenBase   = 0x6C000000u;  // no line of the ring crosses 4 KB
+constexpr int      kPlayArLow       = 50;           // percent of cycles with ARREADY low in play_taken
 constexpr uint32_t kPlayReadId      = 1;
 constexpr uint64_t kPlayLoaderWait  = 15;  // playback reads ahead of a waiting loader read
 constexpr int      kPlayLoaderReads = 2;   // loader reads outstanding while playback is enabled
@@ -502,6 +504,7 @@ void Bench::add_play_tests(std::map<std::string, void (Bench::*)()>& tests) {
   tests["play_strided_split"] = &Bench::test_play_strided;
   tests["play_reset"] = &Bench::test_play_reset;
   tests["play_irq"] = &Bench::test_play_irq;
+  tests["play_taken"] = &Bench::test_play_taken;
 }
 
 // Contiguous lines, buffered before the lock so the lock crossing plays line 0
@@ -799,6 +802,70 @@ void Bench::test_play_load() {
   if (bound) play_require(stats.misses == 0, std::to_string(stats.misses) + " playmiss crossings in the run");
   run_to(crossing() + 50);
   finish();
+}
+
+// Strided playback at a read latency above its budget falls behind, so its
+// crossings take lines whose reads are not issued yet. A load beside it,
+// with ARREADY low in half of the cycles, then holds playback requests
+// behind the loader's turn while their lines are taken. The playback model
+// fails every read first shown more than kPlayTakenShown cycles after cycle
+// 0 of the take of a line that starts in it.
+void Bench::test_play_taken() {
+  int64_t total = static_cast<int64_t>(options_.crossings);
+  uint32_t stride = 16u * static_cast<uint32_t>(ETN_FEATURES / 8 + 3);
+  PlaySetup setup = play_strided_setup(kPlayTakenBase, stride, 10, 2);
+  play_store(setup);
+  load(good_load());
+  set_run(true);
+  start_stream();
+  run_to(20);
+  play_enable(setup);
+  play_until([&] { return play_->source(); }, 400, "source switch");
+  play_run(crossing() + 100);
+
+  const etn::PlayStats& stats = play_->stats();
+  uint64_t misses = stats.misses;
+  uint64_t late = stats.late_reads;
+  uint64_t reads = stats.reads;
+  mem_.set_ar_backpressure(kPlayArLow);
+  load_limit_ = kLoadLimit + (second_image_.size() / 256 + 1) * (kPlayLoaderWait + 1) * kPhases;
+  load(second_load("load beside late playback"));
+  mem_.set_ar_backpressure(-1);
+  uint64_t load_misses = stats.misses - misses;
+  uint64_t load_late = stats.late_reads - late;
+  std::printf("note: play_taken: load time %llu cycles, %llu playback reads and %llu loader reads meanwhile, "
+              "%llu playmiss crossings up to the commit, at most %llu playback reads while a loader read could go\n",
+              static_cast<unsigned long long>(commit_cycle_ - load_cycle_),
+              static_cast<unsigned long long>(stats.reads - reads),
+              static_cast<unsigned long long>(mem_.loader_requests()), static_cast<unsigned long long>(load_misses),
+              static_cast<unsigned long long>(bound_max_));
+  play_require(committed_, "the load beside playback did not commit");
+  play_require(play_reads_in_load_ > 0, "no playback read was issued during the load");
+  play_require(play_shared_cycles_ > 0, "loader and playback never had reads outstanding together");
+  play_require(bound_max_ <= kPlayLoaderWait,
+               std::to_string(bound_max_) + " playback reads while a loader read could go, limit " +
+                   std::to_string(kPlayLoaderWait));
+
+  // no hang: the reads drain and the stream takes over
+  play_run(std::max<int64_t>(total - 60, crossing() + 60));
+  play_disable();
+  wait_until([&] { return !play_->busy(); }, kPlayWaitLimit, "playback drain");
+  idle(20);
+  uint32_t missed = read(ETN_ERR_PLAY);
+  play_require(missed == std::min<uint64_t>(stats.misses, kCounterMax),
+               "ERR_PLAY " + std::to_string(missed) + ", " + std::to_string(stats.misses) + " playmiss crossings");
+  uint32_t pending = read(ETN_IRQ_STATUS);
+  play_require((pending & ETN_IRQ_PLAY_ERR) != 0, "IRQ_STATUS.PLAY_ERR clear after playmiss crossings");
+  read(ETN_STATUS);
+  run_to(std::max<int64_t>(total, crossing() + 20));
+  finish();
+
+  std::printf("note: play_taken: %llu playback reads first shown after the take of a line they start, %llu of them "
+              "more than %llu cycles after it (%llu in the load)\n",
+              static_cast<unsigned long long>(stats.taken_reads), static_cast<unsigned long long>(stats.late_reads),
+              static_cast<unsigned long long>(etn::kPlayTakenShown), static_cast<unsigned long long>(load_late));
+  play_require(misses > 0, "no playmiss before the load, playback never fell behind");
+  play_require(load_misses > 0, "no playmiss during the load");
 }
 
 // Reset with playback reads outstanding, a register access in the first

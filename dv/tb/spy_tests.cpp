@@ -16,12 +16,15 @@ constexpr uint32_t kSpyOtherBase  = 0x58001FC0u;
 constexpr uint32_t kScoresBase    = 0x60000FF0u;
 constexpr uint32_t kScoresStride  = 0x1018u;  // low bits ignored, 0x1010 taken
 constexpr uint32_t kScoresStat    = 0x6F000004u;
+constexpr uint32_t kRingBase      = 0x5A000000u;  // with a stride of 0x100 no line crosses 4 KB
+constexpr uint32_t kRingStride    = 0x100u;
 constexpr int      kSpyLatency    = 160;      // 400 ns
 constexpr uint32_t kSpyOrbitLen   = 47;       // crossings per orbit in spy_orbit
 constexpr uint64_t kSpyDrainLimit = 400000;
 constexpr uint64_t kSpyWaitLimit  = 40000;
 constexpr uint64_t kStallCycles   = 800;      // 80 crossings
 constexpr uint64_t kOpenWatch     = 12;
+constexpr int      kBacklogDelay  = 400;      // write response delay in spy_backlog
 constexpr int      kCounterBits   = 16;
 
 int beats() { return ETN_FEATURES / 8; }
@@ -397,7 +400,7 @@ void Bench::spy_finish() {
 void Bench::add_spy_tests(std::map<std::string, void (Bench::*)()>& tests) {
   for (const char* name : {"spy_full", "spy_orbit", "spy_scores", "spy_park_wrap", "spy_before_lock", "spy_stall",
                            "spy_bresp", "spy_mode_change", "spy_reset", "spy_full_rate", "spy_wfirst", "spy_afirst",
-                           "spy_lines1"})
+                           "spy_lines1", "spy_ring", "spy_backlog"})
     tests[name] = &Bench::test_spy;
   tests["spy_irq"] = &Bench::test_spy_irq;
 }
@@ -848,6 +851,114 @@ void Bench::test_spy() {
       fail(name + ": " + std::to_string(stats.done) + " of " + std::to_string(stats.opened) + " frames finished, " +
            std::to_string(stats.lines_compared) + " of " + std::to_string(stats.admitted) + " lines compared");
     if (stats.opened < 100) fail("spy_lines1: fewer than 100 frames opened");
+  } else if (name == "spy_ring") {
+    // Two-line frames with SPY_FRAMES written a set number of cycles before
+    // the admission of a frame start, the lead of 1 being cycle 11 of its
+    // first crossing. Write backpressure is off, so no frame is skipped and
+    // the frame after each change is the next number. No line is split at
+    // 4 KB, so a burst to a wrong store still pairs with the line it writes
+    // and each change is reported on its own.
+    struct RingChange {
+      uint32_t from;
+      uint32_t frames;
+      uint64_t lead;
+      uint32_t number = 0;
+      uint32_t store = 0;
+      bool placed = false;
+    };
+    std::vector<RingChange> changes = {
+        {0, 4, 1},    // grown right after a wrap of a ring of one
+        {2, 2, 12},   // shrunk below the next position
+        {1, 32, 1},   // grown at the last store of a ring of two
+        {30, 8, 12},  // shrunk below the next position
+        {3, 6, 1},    // shrunk above it
+        {5, 1, 12},   // shrunk to a ring of one
+        {0, 2, 1},    // grown right after a wrap of a ring of one
+    };
+    regs.lines = 2;
+    regs.frames = 1;
+    regs.base = kRingBase;
+    regs.stride = kRingStride;
+    mem_.set_write_backpressure(0, 0, 0);
+    write_lag();
+    spy_program(regs);
+    spy_control(regs);
+    spy_run_to(crossing() + 6);
+    for (RingChange& change : changes) {
+      uint64_t start = cycle_;
+      uint64_t opened = stats.opened;
+      for (;;) {
+        if (cycle_ - start > kSpyWaitLimit) {
+          fail("watchdog: no spy frame opened in store " + std::to_string(change.from));
+          throw RunAbort("watchdog");
+        }
+        tick();
+        if (stats.opened == opened) continue;
+        opened = stats.opened;
+        if (spy_.frame_open() && spy_.unfinished().back().store == change.from) break;
+      }
+      change.number = spy_.unfinished().back().number + 1;
+      uint64_t admission = spy_lock_cycle_ + etn::kSpyAdmission + kPhases * spy_.next_start();
+      WriteHandle handle = write_in(admission - change.lead, ETN_SPY_FRAMES, change.frames);
+      wait_until([&] { return handle->done; }, kAccessLimit, "SPY_FRAMES write");
+      change.placed = handle->write_cycle == admission - change.lead;
+      change.store = change.from + 1 < change.frames ? change.from + 1 : 0;
+      if (!change.placed)
+        fail("spy_ring: SPY_FRAMES " + std::to_string(change.frames) + " written in cycle " +
+             std::to_string(handle->write_cycle) + ", planned " + std::to_string(admission - change.lead) +
+             ", the case was not exercised");
+    }
+    spy_run_to(crossing() + 20);
+    spy_drain();
+    finish();
+
+    // stores worked out from the rule, beside the model's own address checks
+    for (const RingChange& change : changes) {
+      auto frame = std::find_if(history.begin(), history.end(),
+                                [&](const etn::SpyFrameInfo& item) { return item.number == change.number; });
+      std::string what = "spy_ring: frame " + std::to_string(change.number) + " after SPY_FRAMES " +
+                         std::to_string(change.frames) + " written with store " + std::to_string(change.from) + " open";
+      if (frame == history.end()) {
+        fail(what + " never finished");
+        continue;
+      }
+      std::printf("note: %s, %llu cycles before its admission: store %u, status record at %s\n", what.c_str(),
+                  static_cast<unsigned long long>(change.lead), frame->store, hex(frame->status_addr).c_str());
+      if (frame->store != change.store)
+        fail(what + ": store " + std::to_string(frame->store) + ", expected " + std::to_string(change.store));
+      if (frame->status_addr != regs.stat_base + 16u * change.store)
+        fail(what + ": status record at " + hex(frame->status_addr) + ", expected " +
+             hex(regs.stat_base + 16u * change.store));
+    }
+    if (stats.truncated || stats.skipped)
+      fail("spy_ring: " + std::to_string(stats.truncated) + " frames truncated and " + std::to_string(stats.skipped) +
+           " skipped, expected none");
+  } else if (name == "spy_backlog") {
+    // One-beat lines arrive faster than 32 bursts at a time can drain with
+    // late write responses, so lines wait until the buffer is full
+    regs.scores = true;
+    regs.lines = 2;
+    regs.base = kScoresBase;
+    regs.stride = kScoresStride;
+    regs.stat_base = kScoresStat;
+    mem_.set_write_latency(kBacklogDelay);
+    mem_.set_write_backpressure(0, 0, 0);
+    spy_program(regs);
+    spy_control(regs);
+    spy_run_to(total);
+    spy_drain();
+    finish();
+    std::printf("note: spy_backlog: buffer %llu beats at most, %llu bursts outstanding at most, %llu frames "
+                "truncated and %llu skipped\n",
+                static_cast<unsigned long long>(stats.max_occupancy),
+                static_cast<unsigned long long>(stats.max_outstanding),
+                static_cast<unsigned long long>(stats.truncated), static_cast<unsigned long long>(stats.skipped));
+    if (stats.max_occupancy < static_cast<uint64_t>(etn::kSpyBuffer))
+      fail("spy_backlog: the buffer held at most " + std::to_string(stats.max_occupancy) +
+           " beats, the case was not exercised");
+    if (stats.done != stats.opened || stats.lines_compared != stats.admitted)
+      fail(name + ": " + std::to_string(stats.done) + " of " + std::to_string(stats.opened) + " frames finished, " +
+           std::to_string(stats.lines_compared) + " of " + std::to_string(stats.admitted) + " lines compared");
   }
 }
 
