@@ -268,7 +268,10 @@ void PlayModel::check_taken(const PlayPins& pins, uint64_t cycle, uint64_t first
   }
   if (!taken) return;
   stats_.taken_reads++;
-  if (worst <= kPlayTakenShown) return;
+  if (worst <= kPlayTakenShown) {
+    stats_.taken_after[worst]++;
+    return;
+  }
   stats_.late_reads++;
   fault(cycle, "taken", "read at " + hex(pins.araddr) + " first shown in cycle " + std::to_string(ar_shown_) +
                             " carries " + where(worst_line, 0) + ", taken in cycle " +

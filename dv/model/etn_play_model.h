@@ -96,6 +96,7 @@ struct PlayStats {
   uint64_t skipped_lines = 0;  // taken before their read and never read
   uint64_t taken_reads = 0;    // first shown after the take of a line they start
   uint64_t late_reads = 0;     // the same, later than kPlayTakenShown
+  std::array<uint64_t, kPlayTakenShown + 1> taken_after{};  // the others by cycle of the take
   uint64_t lines_buffered = 0;
   uint64_t error_lines = 0;
   uint64_t takes = 0;

@@ -864,6 +864,9 @@ void Bench::test_play_taken() {
               "more than %llu cycles after it (%llu in the load)\n",
               static_cast<unsigned long long>(stats.taken_reads), static_cast<unsigned long long>(stats.late_reads),
               static_cast<unsigned long long>(etn::kPlayTakenShown), static_cast<unsigned long long>(load_late));
+  for (size_t after = 0; after < stats.taken_after.size(); ++after)
+    std::printf("note: play_taken: %llu reads first shown in cycle %zu of the take\n",
+                static_cast<unsigned long long>(stats.taken_after[after]), after);
   play_require(misses > 0, "no playmiss before the load, playback never fell behind");
   play_require(load_misses > 0, "no playmiss during the load");
 }
