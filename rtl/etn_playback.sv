@@ -130,6 +130,9 @@ module etn_playback
   logic                             ar_valid_q;
   logic                             ar_held_q;
   logic                             ar_show;
+  logic        [        GroupW-1:0] ar_lines_q;
+  logic                             ar_front;
+  logic                             ar_trim;
   logic        [         AddrW-1:0] ar_addr_q;
   logic        [          LenW-1:0] ar_len_q;
   logic                             request_load;
@@ -145,6 +148,7 @@ module etn_playback
   logic                             take_free;
   logic                             take_flight;
   logic                             take_debt;
+  logic                             take_withdraw;
   logic                             debt;
   logic        [         DebtW-1:0] debt_q;
   logic                             line_free;
@@ -381,8 +385,11 @@ module etn_playback
 
   // Once PLAY_EN is clear, a request that the port has not put on the pins is
   // withdrawn. One already on the pins stays until it is accepted, as AXI4
-  // requires.
-  assign ar_show = ar_valid_q && (csr.play_en || ar_held_q);
+  // requires. A take of the first line of a request that is not on the pins
+  // withdraws it the same way in the settle cycle, or, when it holds more
+  // lines, cuts that line off and shows the rest from the next cycle.
+  assign ar_show = ar_valid_q && (csr.play_en || ar_held_q) && !take_withdraw;
+  assign ar_trim = take_withdraw && (ar_lines_q != GroupW'(1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -399,15 +406,26 @@ module etn_playback
       end else if (issue_tail) begin
         ar_valid_q <= 1'b1;
         tail_q     <= 1'b0;
-      end else if (axi.arready || !ar_show) begin
+      end else if (axi.arready || (!ar_show && !ar_trim)) begin
         ar_valid_q <= 1'b0;
+        if (take_withdraw) tail_q <= 1'b0;
       end
     end
   end
 
+  // Lines of the waiting request, none for the tail of a split line
+  always_ff @(posedge clk) begin
+    if (!rst_n) ar_lines_q <= '0;
+    else if (issue) ar_lines_q <= grp_lines_q;
+    else if (ar_trim) ar_lines_q <= ar_lines_q - 1'b1;
+    else if (axi.arready || !ar_show) ar_lines_q <= '0;
+  end
+
   // The tail of a split line starts at the next page and holds the beats of
-  // the line beyond its offset in the last 16-beat block.
-  assign request_load = issue || issue_tail;
+  // the line beyond its offset in the last 16-beat block. A request of
+  // several lines never reaches a 4 KB boundary, so a trim leaves the page
+  // bits alone.
+  assign request_load = issue || issue_tail || ar_trim;
 
   etn_clock_gate u_request_gate (
       .clk (clk),
@@ -419,6 +437,9 @@ module etn_playback
     if (issue) begin
       ar_addr_q <= iaddr_q;
       ar_len_q  <= grp_len_q;
+    end else if (ar_trim) begin
+      ar_addr_q <= {ar_addr_q[AddrW-1:PageW], ar_addr_q[PageW-1:0] + PageW'(BEATS)};
+      ar_len_q  <= ar_len_q - LenW'(BEATS);
     end else begin
       ar_addr_q <= {ar_addr_q[AddrW-1:PageW] + 1'b1, PageW'(0)};
       ar_len_q  <= ar_addr_q[LenW-1:0] + LenW'(BEATS - 1);
@@ -435,8 +456,10 @@ module etn_playback
   // ===========================================================================
   // A take is settled the cycle after its cycle 0. Its line is freed when
   // buffered by then and owed when still in flight, and its beats are dropped
-  // when they arrive. A line taken before its read was issued is counted as
-  // debt and skipped by the reader, so it never takes a buffer slot.
+  // when they arrive. A line that is the first of the waiting request, which
+  // was not on the pins in cycle 0, is withdrawn and freed at once. A line
+  // taken before its read was issued is counted as debt and skipped by the
+  // reader. Neither of the last two takes a buffer slot.
   //
   // While debt is left, the reader skips a line within eight cycles, a frame
   // change included, and takes come ten cycles apart. Two bits of debt are
@@ -446,7 +469,9 @@ module etn_playback
   assign line_in = beat_in && (abeat_q == LastBeat);
 
   assign take_free = take_q && (buffered_q != '0);
-  assign take_flight = take_q && (buffered_q == '0) && (reserved_q != owed_q);
+  assign ar_front = (reserved_q == owed_q + CountW'(ar_lines_q)) && (ar_lines_q != '0);
+  assign take_withdraw = take_q && (buffered_q == '0) && ar_front && !ar_held_q;
+  assign take_flight = take_q && (buffered_q == '0) && (reserved_q != owed_q) && !take_withdraw;
   assign take_debt = take_q && (buffered_q == '0) && (reserved_q == owed_q);
   assign line_free = line_in && ((owed_q != '0) || take_flight);
   assign line_keep = line_in && !line_free;
@@ -468,15 +493,16 @@ module etn_playback
       abeat_q    <= '0;
       tslot_q    <= '0;
     end else begin
-      reserved_q <= reserved_q + (issue ? CountW'(grp_lines_q) : '0) - CountW'(take_free) -
-          CountW'(line_free);
+      reserved_q <= reserved_q + (issue ? CountW'(grp_lines_q) : '0) -
+          CountW'(take_free || take_withdraw) - CountW'(line_free);
       buffered_q <= buffered_q - CountW'(take_free) + CountW'(line_keep);
       owed_q <= owed_q + CountW'(take_flight) - CountW'(line_free);
       debt_q <= debt_q + DebtW'(take_debt) - DebtW'(skip);
 
       if (beat_in) abeat_q <= (abeat_q == LastBeat) ? '0 : abeat_q + 1'b1;
       if (line_in) aslot_q <= aslot_q + 1'b1;
-      if ((take_q && !rd_active_q && !take_debt) || (rd_active_q && rd_beat_q == LastBeat)) begin
+      if ((take_q && !rd_active_q && !take_debt && !take_withdraw) ||
+          (rd_active_q && rd_beat_q == LastBeat)) begin
         tslot_q <= tslot_q + 1'b1;
       end
     end
@@ -533,7 +559,7 @@ module etn_playback
 
   // Beat k of a taken line is read at cycle k + 1 and passed on at cycle k + 2.
   // The take slot moves on after the last beat, or at once for a line missed
-  // in flight. A skipped line has no slot.
+  // in flight. A skipped or withdrawn line has no slot.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_active_q <= 1'b0;

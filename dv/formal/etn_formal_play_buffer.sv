@@ -55,8 +55,8 @@ module etn_formal_play_buffer
   assign csr.play_frames    = play_frames;
   assign csr.play_park      = play_park;
 
-  assign axi.arready        = arready && axi.arvalid;
-  assign axi.arshown        = axi.arvalid;
+  assign axi.arready        = arready && axi.arshown;
+  assign axi.arshown        = arshown && axi.arvalid;
   assign axi.rvalid         = rvalid;
   assign axi.rdata          = '0;
   assign axi.rresp          = rresp;
@@ -152,8 +152,10 @@ module etn_formal_play_buffer
   // ===========================================================================
   // While active, the beats still due for the lines issued are those asked
   // for on AR, plus those of a request not yet accepted and of the second
-  // half of a line split at 4 KB. They are proved with the properties and let
-  // k-induction close at small depth.
+  // half of a line split at 4 KB. The waiting request holds whole lines, or
+  // the first half of a split line. Until the pins show it, it is the last
+  // group the reader passed and none of its lines is owed. They are proved
+  // with the properties and let k-induction close at small depth.
   localparam int BEATS = beats_of(FEATURES);
   localparam int LenW = $clog2(AXI_MAX_BEATS);
 
@@ -163,10 +165,18 @@ module etn_formal_play_buffer
   logic [    LenW:0] tail_sum;
   int                lines_out;
   int                arrive_beat;
+  int                lines_passed;
+  int                request_first;
+  int                request_lines;
+  int                request_beats;
 
   assign active = (u_playback.state_q == 2'd1);
   assign lines_out = u_playback.u_etn_playback_sva.lines_out;
   assign arrive_beat = u_playback.u_etn_playback_sva.arrive_beat;
+  assign lines_passed = u_playback.u_etn_playback_sva.lines_passed;
+  assign request_first = u_playback.u_etn_playback_sva.request_first;
+  assign request_lines = u_playback.u_etn_playback_sva.request_lines;
+  assign request_beats = int'(u_playback.ar_len_q) + 1;
   assign head_beats = u_playback.ar_valid_q ? BeatsW'(u_playback.ar_len_q) + 1'b1 : '0;
   assign tail_sum = (LenW + 1)'(u_playback.ar_addr_q[LenW-1:0]) + (LenW + 1)'(BEATS);
   assign tail_beats = u_playback.tail_q ? BeatsW'(tail_sum[LenW-1:0]) : '0;
@@ -183,10 +193,20 @@ module etn_formal_play_buffer
       h_tail :
       assert (!u_playback.tail_q ||
           (tail_sum >= (LenW + 1)'(AXI_MAX_BEATS + 1) && tail_sum < (LenW + 1)'(AXI_MAX_BEATS + BEATS)));
+      h_request :
+      assert (request_lines == int'(u_playback.ar_lines_q) &&
+          u_playback.take_q == u_playback.u_etn_playback_sva.took &&
+          u_playback.ar_held_q == u_playback.u_etn_playback_sva.ar_held &&
+          (request_lines == 0 || (u_playback.ar_valid_q &&
+          (u_playback.ar_held_q || request_first + request_lines == lines_passed) &&
+          (u_playback.tail_q ? request_lines == 1 && u_playback.ar_len_q == ~u_playback.ar_addr_q[LenW-1:0]
+          : request_beats == request_lines * BEATS))));
       if (active) begin
         h_beats :
         assert (lines_out * BEATS - arrive_beat ==
             int'(beats_due) + int'(head_beats) + int'(tail_beats));
+        h_pending :
+        assert (u_playback.ar_held_q || int'(u_playback.owed_q) + request_lines <= lines_out);
       end
     end
   end

@@ -36,7 +36,7 @@ flatten
 # Each task keeps its own properties
 groups = {
     "handover": "f_beat_window f_beats_done f_miss_take f_owed_or_buffered",
-    "account": "f_reserved_max f_buffered_reserved f_lines_held f_owed_in_flight f_debt h_reads h_state h_arrive h_tail h_beats",
+    "account": "f_reserved_max f_buffered_reserved f_lines_held f_owed_in_flight f_debt h_reads h_state h_arrive h_tail h_beats h_request h_pending",
 }
 group = (task or "handover_f16").rsplit("_", 1)[0]
 if group == "reach":

@@ -37,6 +37,7 @@ module etn_playback_sva
     input logic       issue,
     input logic [3:0] issue_lines,
     input logic       skip,
+    input logic       withdraw,
     input logic [1:0] debt,
 
     // event input link
@@ -55,7 +56,9 @@ module etn_playback_sva
   // Own count of requested beats and reads since the enable
   // ---------------------------------------------------------------------------
   logic ar_waiting;
+  logic ar_held;
   logic new_request;
+  logic first_show;
   logic ar_done;
   logic read_end;
   int   reads_out;
@@ -67,25 +70,28 @@ module etn_playback_sva
   int   lines_passed;
 
   assign new_request = arvalid && !ar_waiting;
+  assign first_show  = arvalid && arshown && !ar_held;
   assign ar_done     = arvalid && arready;
   assign read_end    = rvalid && rlast;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ar_waiting <= 1'b0;
+      ar_held    <= 1'b0;
       reads_out  <= 0;
     end else begin
       ar_waiting <= arvalid && !arready;
+      ar_held    <= arvalid && arshown && !arready;
       reads_out  <= reads_out + int'(ar_done) - int'(read_end);
     end
   end
 
-  // Beats asked for but not yet returned, a waiting request included
+  // Beats of accepted reads not yet returned
   always_ff @(posedge clk) begin
     if (!rst_n || enable) begin
       beats_out <= 0;
     end else begin
-      beats_out <= beats_out + (new_request ? int'(arlen) + 1 : 0) - int'(rvalid);
+      beats_out <= beats_out + (ar_done ? int'(arlen) + 1 : 0) - int'(rvalid);
     end
   end
 
@@ -122,6 +128,36 @@ module etn_playback_sva
     end
   end
 
+  // First line and line count of the waiting request. The tail of a split
+  // line counts no line, because its line went out with the first half.
+  int   request_first;
+  int   request_lines;
+  logic took;
+  logic took_front;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || enable) begin
+      request_first <= 0;
+      request_lines <= 0;
+    end else if (issue) begin
+      request_first <= lines_passed;
+      request_lines <= int'(issue_lines);
+    end else if (withdraw) begin
+      request_first <= request_first + 1;
+      request_lines <= request_lines - 1;
+    end else if (ar_done || !arvalid) begin
+      request_lines <= 0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) took <= 1'b0;
+    else took <= take;
+  end
+
+  // The line taken in the last cycle is the first of a request not on the pins
+  assign took_front = took && request_lines > 0 && request_first + 1 == lines_taken && !ar_held;
+
   // Lines issued and not yet arrived while active, since the enable
   int   lines_out;
   int   arrive_beat;
@@ -135,7 +171,8 @@ module etn_playback_sva
       lines_out   <= 0;
       arrive_beat <= 0;
     end else begin
-      lines_out <= lines_out + (issue ? int'(issue_lines) : 0) - int'(line_arrives);
+      lines_out <= lines_out + (issue ? int'(issue_lines) : 0) - int'(line_arrives) -
+          int'(withdraw);
       if (rvalid && active) arrive_beat <= (arrive_beat == BEATS - 1) ? 0 : arrive_beat + 1;
     end
   end
@@ -171,10 +208,12 @@ module etn_playback_sva
   a_owed_or_buffered :
   assert property (@(posedge clk) disable iff (!rst_n) !(owed != '0 && buffered != '0));
 
-  // Lines not yet buffered cover every beat still due on R
+  // Lines not yet buffered cover every beat still due on R, a waiting request
+  // included
   a_reserve_covers :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live |-> (int'(reserved) - int'(buffered)) * BEATS >= beats_out);
+      live |-> (int'(reserved) - int'(buffered)) * BEATS >=
+          beats_out + (arvalid ? int'(arlen) + 1 : 0));
 
   a_issue_space :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -211,6 +250,19 @@ module etn_playback_sva
   assert property (@(posedge clk) disable iff (!rst_n) debt != '0 |-> int'(debt) + int'($past(
       take
   )) == lines_taken - lines_passed);
+
+  // A request first shown after the cycle 0 of a take is never for the line
+  // taken, and a line taken while its request waits off the pins is
+  // withdrawn in the next cycle
+  a_show_untaken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_show && request_lines > 0 |-> request_first - lines_taken >= 0);
+
+  a_withdraw :
+  assert property (@(posedge clk) disable iff (!rst_n) withdraw == took_front);
+
+  a_withdraw_hidden :
+  assert property (@(posedge clk) disable iff (!rst_n) withdraw |-> !arvalid);
 
   // ---------------------------------------------------------------------------
   // Enable and drain
@@ -352,6 +404,7 @@ bind etn_playback etn_playback_sva #(
     .issue      (issue),
     .issue_lines(4'(grp_lines_q)),
     .skip       (skip),
+    .withdraw   (take_withdraw),
     .debt       (2'(debt_q)),
     .start      (play.start),
     .take       (play.take),
