@@ -84,12 +84,12 @@ export HOLD_SLACK_MARGIN ?= 20
 # The units whose inputs load register-file write pins need more hold buffers
 # than the flow's repair allows after clock tree synthesis (20 % of the
 # instances), because the register files hold for 50 ps and sit late on the
-# clock tree. Their repair runs from cts_repair.tcl with a wider allowance.
+# clock tree. Their repair runs from cts_repair.tcl, which repeats it.
 ETN_WIDE_REPAIR_UNITS = decision latency_seq score_reduce event_in
 ifneq ($(filter $(ETN_UNIT),$(ETN_WIDE_REPAIR_UNITS)),)
-export SKIP_CTS_REPAIR_TIMING    = 1
-export POST_CTS_TCL              = $(ETN_ROOT)/syn/cts_repair.tcl
-export ETN_REPAIR_BUFFER_PERCENT = 400
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(ETN_ROOT)/syn/cts_repair.tcl
+export ETN_REPAIR_PASSES      = 4
 endif
 
 # Floorplan
