@@ -81,11 +81,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ETN_MACRO_LIBS) $(ETN_BLOCK_LIBS_BC
 # keeps a margin
 export HOLD_SLACK_MARGIN ?= 20
 
-# The units whose inputs load register-file write pins need more hold buffers
-# than the flow's repair allows after clock tree synthesis (20 % of the
-# instances), because the register files hold for 50 ps and sit late on the
-# clock tree. Their repair runs from cts_repair.tcl, which repeats it.
-ETN_WIDE_REPAIR_UNITS = decision latency_seq score_reduce event_in
+# Hold repair after clock tree synthesis stops at 20 % of the instances in
+# buffers. Inputs that load register-file or RAM write pins need more, because
+# those pins hold for up to 50 ps and sit late on the clock tree, so these
+# units repair from cts_repair.tcl, which repeats the repair while it stops at
+# that allowance.
+ETN_WIDE_REPAIR_UNITS = decision latency_seq score_reduce event_in spy playback axi_port
 ifneq ($(filter $(ETN_UNIT),$(ETN_WIDE_REPAIR_UNITS)),)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(ETN_ROOT)/syn/cts_repair.tcl
