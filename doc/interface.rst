@@ -434,11 +434,11 @@ STATUS.MODEL_OK, or waits for the LOAD_DONE interrupt, and then sets RUN.
 The loader latches the four registers in the write cycle of its LOAD (section
 10.1), so later writes apply to the next load. MODEL_OK is clear from the
 cycle after that write cycle until the commit. The load writes the shadow
-model bank and may wait before its first read (section 12.2). It issues its
-first read (section 9.3) in its start cycle s, which is the write cycle of
-the LOAD when the load does not wait, so the read can be shown from cycle
-s + 1. After a load that ended with cut rows queued, the first read can be
-issued later (section 12.2). The image is read as lines: line m starts at
+model bank and may wait before its first read (section 12.2). It makes its
+first read request (section 9.3) in its start cycle s, which is the write
+cycle of the LOAD when the load does not wait, so the read can be shown from
+cycle s + 1. After a load that ended with cut rows queued, the first request
+can come later (section 12.2). The image is read as lines: line m starts at
 MODEL_BASE + m x MODEL_STRIDE and holds MODEL_LINE bytes, the last line
 holding what remains of MODEL_LEN. The reset values (4096 and 4096) make one
 contiguous image.
@@ -483,8 +483,8 @@ PARAM   8     load parameters invalid (section 9.1)
 SWAP    9     LOAD written while a swap is pending (section 12.5)
 ======= ===== =====================================================
 
-After an error the loader issues no new read and withdraws a request that is
-not shown. It writes no further row, apart from the cut rows already queued
+After an error the loader makes no new request and withdraws a request that
+is not shown. It writes no further row, apart from the cut rows already queued
 (section 12.2), accepts every beat of the reads already shown, and then goes
 idle. MODEL_OK stays clear, STATUS.CAUSE holds the cause and the LOAD_ERR
 interrupt is raised when the loader goes idle. STATUS.BUSY is set from the
@@ -536,12 +536,11 @@ reads are outstanding in total. At the port a read counts from its AR
 handshake up to and including the cycle after its beat with RLAST, so a read
 that ends in cycle t frees its place for an AR handshake in cycle t + 2.
 Responses of one ID return in order. Beats with an ID of no source are
-dropped. A source issues a read in the cycle in which it makes the request.
-The request is shown, that is put on the pins, from the next cycle unless
-the port holds it back by the rules of this section. These meanings of
-issued and shown hold throughout this document. A request shown on the pins
-is held unchanged until ARREADY, and a source may withdraw a request that
-has not been shown.
+dropped. A read is issued in the cycle before its request is first shown,
+that is first put on the pins. A source makes the request in that cycle or
+earlier, because the port can hold a request back by the rules of this
+section. A request shown on the pins is held unchanged until ARREADY, and a
+source may withdraw a request that has not been shown.
 
 Playback requests take precedence over loader requests. While playback is
 enabled (section 11.2), a loader request is put on the pins only while fewer
@@ -552,9 +551,9 @@ the pins in that cycle, are not recalled. When read data returns in the order
 of the AR handshakes, they delay only the buffering of lines before the
 switch. Without playback the loader keeps up to 16 reads outstanding.
 
-Each source issues a read only when it has room for every beat, and RREADY is
-always high, so every read completes and frees its place. Once fewer than 2 of
-its reads are outstanding, a waiting loader read is therefore shown after at
+Each source makes a request only when it has room for every beat, and RREADY
+is always high, so every read completes and frees its place. Once no other
+loader read is outstanding, a waiting loader read is therefore shown after at
 most 15 further playback reads, and a load finishes at any read latency.
 
 When read data returns in the order of the AR handshakes, the bound keeps the
@@ -987,15 +986,24 @@ Contiguous lines (PLAY_STRIDE of 16 x BEATS) of one frame share a read, as
 many whole lines as fit in 16 beats, two at the default build. With any other
 stride a read holds one line. Near a 4 KB boundary a read takes the whole
 lines that fit before it, and a line that crosses the boundary is read alone
-in two bursts split there. A line that a crossing has taken before its read is
-issued (section 9.3) is not read, and reading goes on with the oldest line not
-yet taken, so playback catches up as soon as memory allows. Counted from the
-cycle 0 of a take, a request first shown on the pins in cycle XXA or earlier
-may still be for the taken line, and one first shown later is not. The buffer
-holds 32 lines, and the space of a line is reserved when its read is issued,
-so every read beat is accepted. Read space is shared with the loader as
-section 9.3 gives. CTRL.PLAY_PARK and PLAY_PARK are taken for a frame in the
-window XXB.
+in two bursts split there, the second burst being part of the read of the
+first. A line that a crossing has taken before its read is issued (section
+9.3) is not read, and reading goes on with the oldest line not yet taken, so
+playback catches up as soon as memory allows. Counted from the cycle 0 of a
+take, a request first shown on the pins in cycle 0 or earlier may still be
+for the taken line, and one first shown later is not. A request of two lines
+whose first line is taken before it is shown is shown for its second line
+only. The buffer holds 32 lines, and the space of a line is reserved when its
+request is made, so every read beat is accepted. Read space is shared with
+the loader as section 9.3 gives.
+
+CTRL.PLAY_PARK and PLAY_PARK are taken for a frame in one cycle p, and a
+write applies to the frame when its write cycle (section 10.1) is before p.
+For the first frame after an enable written in cycle e, p is e + 17. For
+each later frame, p is the cycle in which the request for the last read of
+the frame before it is made, or in which its last line is skipped as taken.
+In pin cycles, p is at least one cycle before that last read is first shown,
+and at least 9 cycles before the first read of the frame is first shown.
 
 **Buffered lines.** A line whose last beat is accepted at the pins in cycle t
 is buffered from cycle t + 2 on, and a read whose last beat is accepted in
@@ -1138,8 +1146,8 @@ The cut tables of both banks share one RAM per lane and search step, which
 the lanes read in BEATS of every ten cycles. Cut rows of the image therefore
 wait in a queue of 32 rows and are written into the RAMs in the cycles in
 which the lanes do not read them, two of every ten at FEATURES 64. The loader
-issues a read whose words include cut rows only when the queue has room for
-every beat of it, so at most 32 cut rows are queued or in flight and every
+makes a request for a read whose words include cut rows only when the queue
+has room for every beat of it, so at most 32 cut rows are queued or in flight and every
 read beat is still accepted. This slows a load at large FEATURES or at a long
 read latency. At least 311 image words follow the last cut row at every
 build, and the queue drains in at most 160 cycles, so it is empty when the
