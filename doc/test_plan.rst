@@ -734,6 +734,10 @@ spy_park_wrap            etn_spy_capture_cover parked frame opened in the last s
                                                ring of two or more, after a parked frame
 playmiss_late            etn_playback_cover    line taken before it was buffered
 playmiss_error           etn_playback_cover    buffered error line taken
+play_withdraw_one        etn_playback_cover    request of one line withdrawn unshown when
+                                               its line is taken
+play_withdraw_trim       etn_playback_cover    request of several lines shortened unshown
+                                               when its first line is taken
 source_to_play           etn_top_cover         STATUS.PLAY_SRC rises
 source_to_stream         etn_top_cover         STATUS.PLAY_SRC falls
 reset_reads              etn_top_cover         reset after a cycle with reads outstanding
