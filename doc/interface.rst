@@ -1083,9 +1083,9 @@ Rule Condition for no lost crossing or frame      Outside the rule (run of ``mak
      cross a 4 KB boundary.
 2    Full spy capture needs SPY_LINES of 2 or     SPY_LINES 1 at 400 ns: 179 frames skipped,
      more.                                        every finished frame complete (spy_lines1)
-3    A model load beside strided playback keeps   strided lines at 375 ns: 3,519 of about
-     every crossing only at up to 99 cycles       3,695 crossings during the load and 99 after
-     (247.5 ns) read latency (section 9.3). Load  it playmiss, load time 36,954 cycles
+3    A model load beside strided playback keeps   strided lines at 375 ns: 2,747 of about
+     every crossing only at up to 99 cycles       2,924 crossings during the load and 99 after
+     (247.5 ns) read latency (section 9.3). Load  it playmiss, load time 29,236 cycles
      with playback disabled at a longer latency.  (play_load_strided)
 ==== ============================================ ===============================================
 

@@ -183,7 +183,7 @@ Each row gives an open item of this version, release 1.2, and its reason.
 | The 64:1 bin select is timed inside one engine only, from the port budget of its bin inputs. | The bin banks, engine and binning are not laid out together. |
 | A balanced clock tree of the whole block with an insertion delay near the SDC's 200 ps has not been shown. The earlier layout of the whole reduced build measured 304 to 752 ps. | The units are laid out alone, each with its own clock tree. |
 | Timing of the whole design is checked before placement only, with no wire parasitics and no hold check, and paths between units are timed only through the port budgets of syn/constraint.sdc. | The block is laid out unit by unit, with no layout of the whole. |
-| Strided playback above 99 cycles of read latency loses crossings while a model load runs (3,519 of about 3,695 at 375 ns in play_load_strided), and so does a strided line split at 4 KB (625 of 1,366 at stride 0x537). | Both are rules for software in the interface specification, section 11.4, as is SPY_LINES of 2 or more in full capture. |
+| Strided playback above 99 cycles of read latency loses crossings while a model load runs (2,747 of about 2,924 at 375 ns in play_load_strided), and so does a strided line split at 4 KB (625 of 1,366 at stride 0x537). | Both are rules for software in the interface specification, section 11.4, as is SPY_LINES of 2 or more in full capture. |
 | The loader bound beside playback relies on the port's count of its own reads. | That a waiting loader read is always shown is argued in the interface specification, section 9.3, and is not proved. |
 | The spy-frame property is proved by bounded model checking only (the first frame to 56 cycles, a second one-line and one two-line frame to 64 cycles), so truncated and skipped frames, back-pressure on a second frame and three-line frames are reached only by cover tasks or in simulation. | No unbounded proof was found, and a cover task first reaches truncation and a skipped frame at cycles 863 and 873, far beyond the proof depths. |
 | The delivery of each word inside its window is asserted in simulation only, and the lane part of the tree-path proof runs at FEATURES 16 and 24 only. | The latency proof is cut at the input of the sequencer, and a proof of the whole top level did not finish in 20 minutes. |
