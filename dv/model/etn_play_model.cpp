@@ -170,7 +170,12 @@ void PlayModel::accept_read(const PlayPins& pins, uint64_t cycle) {
 
   // Lines already taken are never played, so a read may leave them out and
   // start at a later line up to the next one to take.
-  if (next_beat_ == 0 && next_line_ < taken_) skip_taken(pins.araddr);
+  uint64_t expected_line = next_line_;
+  bool skipped = false;
+  if (next_beat_ == 0 && next_line_ < taken_) {
+    skip_taken(pins.araddr);
+    skipped = next_line_ != expected_line;
+  }
 
   // store of a frame, at its first read
   uint64_t frame = next_line_ / held_.lines;
@@ -226,6 +231,7 @@ void PlayModel::accept_read(const PlayPins& pins, uint64_t cycle) {
     stats_.multi_line_reads++;
   }
 
+  if (skipped) count_group(expected_line, count);
   Read read{next_line_, next_beat_, count, 0, true};
   uint64_t first = next_line_ * beats_ + next_beat_;
   uint64_t last_line = (first + count - 1) / beats_;
@@ -274,9 +280,31 @@ void PlayModel::check_taken(const PlayPins& pins, uint64_t cycle, uint64_t first
   }
   stats_.late_reads++;
   fault(cycle, "taken", "read at " + hex(pins.araddr) + " first shown in cycle " + std::to_string(ar_shown_) +
-                            " carries " + where(worst_line, 0) + ", taken in cycle " +
-                            std::to_string(ar_shown_ - worst) + ", " + std::to_string(worst) +
-                            " cycles before, above the " + std::to_string(kPlayTakenShown) + " allowed");
+                            " carries " + where(worst_line, 0) + ", whose take had its cycle 0 in cycle " +
+                            std::to_string(ar_shown_ - worst) + ", so it was first shown in cycle " +
+                            std::to_string(worst) + " of the take, after cycle " + std::to_string(kPlayTakenShown));
+}
+
+// Lines in the read of contiguous lines that starts at a line, as many whole
+// lines as fit in 16 beats before the frame end and the next 4 KB boundary,
+// or the line alone when it crosses the boundary
+uint32_t PlayModel::group_size(uint64_t line) const {
+  uint32_t index = static_cast<uint32_t>(line % held_.lines);
+  uint32_t page_left = (kPage - line_address(line) % kPage) / kBeatBytes;
+  uint32_t fit = page_left < static_cast<uint32_t>(beats_) ? 1 : page_left / beats_;
+  return std::min({static_cast<uint32_t>(kPlayMaxBeats / beats_), fit, held_.lines - index});
+}
+
+// A read that starts past taken lines holds the rest of a request made for
+// the line before it when its length is that of such a request and not that
+// of a request made at its own first line.
+void PlayModel::count_group(uint64_t expected, uint32_t count) {
+  stats_.skip_reads++;
+  if (held_.stride != kBeatBytes * static_cast<uint32_t>(beats_) || next_line_ % held_.lines == 0) return;
+  uint32_t size = group_size(next_line_ - 1);
+  if (next_line_ - 1 < expected || size < 2) return;
+  if (count == (size - 1) * static_cast<uint32_t>(beats_) && group_size(next_line_) != size - 1)
+    stats_.second_line_reads++;
 }
 
 // ---------------------------------------------------------------------------

@@ -27,7 +27,7 @@ constexpr uint32_t kPlayReadId      = 1;
 
 // Last cycle, counted from cycle 0 of a take, in which a playback read first
 // shown on the pins may still carry the taken line
-constexpr uint64_t kPlayTakenShown  = 2;
+constexpr uint64_t kPlayTakenShown  = 0;
 
 // ---------------------------------------------------------------------------
 // Inputs of one cycle
@@ -94,9 +94,11 @@ struct PlayStats {
   uint64_t beats = 0;
   uint64_t dropped_beats = 0;
   uint64_t skipped_lines = 0;  // taken before their read and never read
-  uint64_t taken_reads = 0;    // first shown after the take of a line they start
-  uint64_t late_reads = 0;     // the same, later than kPlayTakenShown
-  std::array<uint64_t, kPlayTakenShown + 1> taken_after{};  // the others by cycle of the take
+  uint64_t taken_reads = 0;    // accepted after the take of a line that starts in them
+  uint64_t late_reads = 0;     // the same, first shown after cycle kPlayTakenShown of the take
+  std::array<uint64_t, kPlayTakenShown + 1> taken_after{};  // the others by cycle of the take, earlier in 0
+  uint64_t skip_reads = 0;         // starting past lines taken before them
+  uint64_t second_line_reads = 0;  // the same, shown for the rest of a read of contiguous lines
   uint64_t lines_buffered = 0;
   uint64_t error_lines = 0;
   uint64_t takes = 0;
@@ -162,6 +164,8 @@ class PlayModel {
   void skip_taken(uint32_t address);
   void accept_read(const PlayPins& pins, uint64_t cycle);
   void check_taken(const PlayPins& pins, uint64_t cycle, uint64_t first_line, uint32_t first_beat, uint64_t last_line);
+  uint32_t group_size(uint64_t line) const;
+  void count_group(uint64_t expected, uint32_t count);
   void accept_beat(const PlayPins& pins, uint64_t cycle, PlayOut& out);
   void take(uint64_t cycle, PlayOut& out);
   std::string where(uint64_t line, uint32_t beat) const;

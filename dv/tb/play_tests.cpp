@@ -15,7 +15,10 @@ constexpr uint32_t kPlayOtherBase   = 0x70000000u;
 constexpr uint32_t kPlayParkBase    = 0x68000000u;
 constexpr uint32_t kPlayResetBase   = 0x58000000u;
 constexpr uint32_t kPlayTakenBase   = 0x6C000000u;  // no line of the ring crosses 4 KB
+constexpr uint32_t kPlayGroupBase   = 0x6E000000u;  // no group of contiguous lines crosses 4 KB
+constexpr uint32_t kPlayGroupLines  = 40;           // whole groups at every build
 constexpr int      kPlayArLow       = 50;           // percent of cycles with ARREADY low in play_taken
+constexpr int      kPlayGroupArLow  = 80;           // the same in play_taken_contig
 constexpr uint32_t kPlayReadId      = 1;
 constexpr uint64_t kPlayLoaderWait  = 15;  // playback reads ahead of a waiting loader read
 constexpr int      kPlayLoaderReads = 2;   // loader reads outstanding while playback is enabled
@@ -505,6 +508,7 @@ void Bench::add_play_tests(std::map<std::string, void (Bench::*)()>& tests) {
   tests["play_reset"] = &Bench::test_play_reset;
   tests["play_irq"] = &Bench::test_play_irq;
   tests["play_taken"] = &Bench::test_play_taken;
+  tests["play_taken_contig"] = &Bench::test_play_taken;
 }
 
 // Contiguous lines, buffered before the lock so the lock crossing plays line 0
@@ -804,16 +808,23 @@ void Bench::test_play_load() {
   finish();
 }
 
-// Strided playback at a read latency above its budget falls behind, so its
+// Playback at a read latency above its budget falls behind, so its
 // crossings take lines whose reads are not issued yet. A load beside it,
 // with ARREADY low in half of the cycles, then holds playback requests
 // behind the loader's turn while their lines are taken. The playback model
-// fails every read first shown more than kPlayTakenShown cycles after cycle
-// 0 of the take of a line that starts in it.
+// fails every read first shown after cycle kPlayTakenShown of the take of a
+// line that starts in it. play_taken reads strided lines, one a read.
+// play_taken_contig reads contiguous lines, several a read, with ARREADY low
+// in 80 % of the cycles from the load to the disable. A request whose first
+// line is taken while it waits is shown for the rest of its lines, and the
+// run fails when it saw no such request.
 void Bench::test_play_taken() {
+  bool contig = options_.test == "play_taken_contig";
+  const char* name = options_.test.c_str();
   int64_t total = static_cast<int64_t>(options_.crossings);
   uint32_t stride = 16u * static_cast<uint32_t>(ETN_FEATURES / 8 + 3);
-  PlaySetup setup = play_strided_setup(kPlayTakenBase, stride, 10, 2);
+  PlaySetup setup = contig ? play_contig_setup(kPlayGroupBase, kPlayGroupLines, 2)
+                           : play_strided_setup(kPlayTakenBase, stride, 10, 2);
   play_store(setup);
   load(good_load());
   set_run(true);
@@ -827,15 +838,17 @@ void Bench::test_play_taken() {
   uint64_t misses = stats.misses;
   uint64_t late = stats.late_reads;
   uint64_t reads = stats.reads;
-  mem_.set_ar_backpressure(kPlayArLow);
+  uint64_t second = stats.second_line_reads;
+  mem_.set_ar_backpressure(contig ? kPlayGroupArLow : kPlayArLow);
   load_limit_ = kLoadLimit + (second_image_.size() / 256 + 1) * (kPlayLoaderWait + 1) * kPhases;
   load(second_load("load beside late playback"));
-  mem_.set_ar_backpressure(-1);
+  if (!contig) mem_.set_ar_backpressure(-1);
   uint64_t load_misses = stats.misses - misses;
   uint64_t load_late = stats.late_reads - late;
-  std::printf("note: play_taken: load time %llu cycles, %llu playback reads and %llu loader reads meanwhile, "
+  uint64_t load_second = stats.second_line_reads - second;
+  std::printf("note: %s: load time %llu cycles, %llu playback reads and %llu loader reads meanwhile, "
               "%llu playmiss crossings up to the commit, at most %llu playback reads while a loader read could go\n",
-              static_cast<unsigned long long>(commit_cycle_ - load_cycle_),
+              name, static_cast<unsigned long long>(commit_cycle_ - load_cycle_),
               static_cast<unsigned long long>(stats.reads - reads),
               static_cast<unsigned long long>(mem_.loader_requests()), static_cast<unsigned long long>(load_misses),
               static_cast<unsigned long long>(bound_max_));
@@ -848,6 +861,7 @@ void Bench::test_play_taken() {
 
   // no hang: the reads drain and the stream takes over
   play_run(std::max<int64_t>(total - 60, crossing() + 60));
+  mem_.set_ar_backpressure(-1);
   play_disable();
   wait_until([&] { return !play_->busy(); }, kPlayWaitLimit, "playback drain");
   idle(20);
@@ -860,15 +874,24 @@ void Bench::test_play_taken() {
   run_to(std::max<int64_t>(total, crossing() + 20));
   finish();
 
-  std::printf("note: play_taken: %llu playback reads first shown after the take of a line they start, %llu of them "
-              "more than %llu cycles after it (%llu in the load)\n",
-              static_cast<unsigned long long>(stats.taken_reads), static_cast<unsigned long long>(stats.late_reads),
+  std::printf("note: %s: %llu playback reads accepted after the take of a line that starts in them, %llu of them "
+              "first shown after cycle %llu of the take (%llu in the load)\n",
+              name, static_cast<unsigned long long>(stats.taken_reads),
+              static_cast<unsigned long long>(stats.late_reads),
               static_cast<unsigned long long>(etn::kPlayTakenShown), static_cast<unsigned long long>(load_late));
   for (size_t after = 0; after < stats.taken_after.size(); ++after)
-    std::printf("note: play_taken: %llu reads first shown in cycle %zu of the take\n",
-                static_cast<unsigned long long>(stats.taken_after[after]), after);
+    std::printf("note: %s: %llu reads first shown in cycle %zu of the take%s\n", name,
+                static_cast<unsigned long long>(stats.taken_after[after]), after, after ? "" : " or before it");
+  if (contig)
+    std::printf("note: %s: %llu requests shown for the second line of a group and the rest of it (%llu in the "
+                "load), of %llu reads that left out taken lines\n",
+                name, static_cast<unsigned long long>(stats.second_line_reads),
+                static_cast<unsigned long long>(load_second), static_cast<unsigned long long>(stats.skip_reads));
   play_require(misses > 0, "no playmiss before the load, playback never fell behind");
   play_require(load_misses > 0, "no playmiss during the load");
+  if (contig)
+    play_require(stats.second_line_reads > 0,
+                 "no request was shown for the second line of a group only, the case was not exercised");
 }
 
 // Reset with playback reads outstanding, a register access in the first
