@@ -198,97 +198,106 @@ to its burst and line, each finished frame is compared line by line with the
 features and words of its crossings, and each status record field by field.
 The runs are listed in the following table.
 
-=================== ==========================================================
-Run                 Case
-=================== ==========================================================
-spy_full            SPY_FRAMES 8 and SPY_PARK 3 set as the mission software
-                    does, full mode, several rings, responses at 400 ns
-spy_orbit           full mode with an orbit of 47 crossings, so the ORBIT
-                    field of the status records changes between frames
-spy_scores          scores mode, SPY_LINES not a multiple of 16, stride
-                    across 4 KB
-spy_park_wrap       park mode held over more than two ring wraps
-spy_before_lock     spy armed before the first orbit marker
-spy_stall           writes stalled for 80 crossings: truncated frame with its
-                    true line count, skipped frames, SPY_ERR, recovery
-spy_bresp           responses 400 ns late with SLVERR and DECERR, on a line
-                    burst, on the second burst of a split line and on a
-                    status write
-spy_mode_change     mode, park and enable changed inside a frame
-spy_reset           reset with writes outstanding, access and re-arm in the
-                    first cycle after reset
-spy_full_rate       full mode at 9 of 10 beats per crossing, responses at
-                    400 ns, no backpressure, 15 rings
-spy_wfirst          spy_full_rate with AWREADY held until write data of the
-                    burst is presented, so W leads AW
-spy_afirst          spy_full_rate with WREADY held until the AW of the burst
-                    is accepted
-spy_wlast           spy_full_rate with AWREADY held until the last W beat of
-                    the burst is accepted
-spy_lines1          one-line frames in full mode, above the write budget:
-                    skipped frames and SPY_SKIPPED as the model decides
-spy_irq             each spy interrupt enabled alone and then all three, irq
-                    compared in every cycle, bits cleared by the service,
-                    SLVERR on a line and on a status write
-spy_ring            two-line frames with SPY_FRAMES written in cycle 11 of a
-                    frame's first crossing or earlier: grown from 1 to 4, 2
-                    to 32 and 1 to 2 right after a wrap, shrunk below and
-                    above the next position, each store also worked out from
-                    the rule of section 11.1
-spy_ring_f16        spy_ring at F16_E4_D4_C1
-spy_backlog         scores mode with SPY_LINES 2 and write responses 400
-                    cycles late, so 256 one-beat lines wait in the buffer:
-                    truncated and skipped frames as the model decides, no
-                    checker fires
-spy_backlog_f16     spy_backlog at F16_E4_D4_C1
-play_contig         contiguous frames at 400 ns over several rings
-play_strided        strided frames at 375 ns
-play_slow           read latency above the cover: playmiss, ERR_PLAY,
-                    PLAY_ERR, no hang
-play_toggle         disable with reads in flight, enable with a new base
-play_rerr           SLVERR on one playback read
-play_park           park mode over a ring wrap
-play_invalid        stored all-zero features replay as a valid event
-play_load           model load during contiguous playback at 400 ns: no
-                    playmiss in the run, load time printed, at most 15
-                    playback reads while a loader read waits
-play_load_strided   model load during strided playback at 375 ns, outside the
-                    rule of section 11.4: the load commits, load time and
-                    playmiss count printed, then a load with playback
-                    disabled while both wait for reads
-play_load_bound     play_load_strided at 99 cycles of read latency, the limit
-                    that section 9.3 derives at FEATURES 64: no playmiss in
-                    the run, load time printed
-play_load_enable    playback enabled while the loader holds all 16 reads
-play_load_f16       play_load at F16_E4_D4_C1, where the margin of playback
-                    is smallest (84 cycles)
-play_load_f32       play_load at F32_E5_D5_C2, four lines per read
-play_load_f64_e4    play_load at F64_E4_D4_C4
-play_load_bound_f16 play_load_bound at F16_E4_D4_C1 at its own limit of 105
-                    cycles
-play_taken          strided playback far behind at 300 cycles of read
-                    latency, then a load beside it with ARREADY low in half
-                    of the cycles: no playback read for a line already taken
-                    (see below), every word and the playmiss count as the
-                    model gives
-play_taken_f16      play_taken at F16_E4_D4_C1 at 250 cycles
-play_strided_split  strided frames at 375 ns with stride 0x537, some lines
-                    split at 4 KB: playmiss and ERR_PLAY as the model gives
-play_irq            each playback interrupt enabled alone and then all three,
-                    irq compared in every cycle, read errors for PLAY_ERR,
-                    crossing events set in cycle 1 exactly (section 11.2)
-play_reset          reset with reads outstanding, access in the first cycle
-play_spy            spy frames while playback is the source (scores mode),
-                    and a full-mode frame played back as a round trip, with
-                    three short events forced into the captured frame
-all_at_once         playback at 400 ns, spy, a second load, backpressure on
-                    every channel and register traffic, 20,000 crossings, no
-                    playmiss, load time printed
-long_random         random event errors, marker faults, loads, aborts, spy
-                    and playback changes and resets, 20,000 crossings and on
-                    to at most 60,000 until each of the seven kinds has
-                    occurred, failing if one has not
-=================== ==========================================================
+===================== ==========================================================
+Run                   Case
+===================== ==========================================================
+spy_full              SPY_FRAMES 8 and SPY_PARK 3 set as the mission software
+                      does, full mode, several rings, responses at 400 ns
+spy_orbit             full mode with an orbit of 47 crossings, so the ORBIT
+                      field of the status records changes between frames
+spy_scores            scores mode, SPY_LINES not a multiple of 16, stride
+                      across 4 KB
+spy_park_wrap         park mode held over more than two ring wraps
+spy_before_lock       spy armed before the first orbit marker
+spy_stall             writes stalled for 80 crossings: truncated frame with its
+                      true line count, skipped frames, SPY_ERR, recovery
+spy_bresp             responses 400 ns late with SLVERR and DECERR, on a line
+                      burst, on the second burst of a split line and on a
+                      status write
+spy_mode_change       mode, park and enable changed inside a frame
+spy_reset             reset with writes outstanding, access and re-arm in the
+                      first cycle after reset
+spy_full_rate         full mode at 9 of 10 beats per crossing, responses at
+                      400 ns, no backpressure, 15 rings
+spy_wfirst            spy_full_rate with AWREADY held until write data of the
+                      burst is presented, so W leads AW
+spy_afirst            spy_full_rate with WREADY held until the AW of the burst
+                      is accepted
+spy_wlast             spy_full_rate with AWREADY held until the last W beat of
+                      the burst is accepted
+spy_lines1            one-line frames in full mode, above the write budget:
+                      skipped frames and SPY_SKIPPED as the model decides
+spy_irq               each spy interrupt enabled alone and then all three, irq
+                      compared in every cycle, bits cleared by the service,
+                      SLVERR on a line and on a status write
+spy_ring              two-line frames with SPY_FRAMES written in cycle 11 of a
+                      frame's first crossing or earlier: grown from 1 to 4, 2
+                      to 32 and 1 to 2 right after a wrap, shrunk below and
+                      above the next position, each store also worked out from
+                      the rule of section 11.1
+spy_ring_f16          spy_ring at F16_E4_D4_C1
+spy_backlog           scores mode with SPY_LINES 2 and write responses 400
+                      cycles late, so 256 one-beat lines wait in the buffer:
+                      truncated and skipped frames as the model decides, no
+                      checker fires
+spy_backlog_f16       spy_backlog at F16_E4_D4_C1
+play_contig           contiguous frames at 400 ns over several rings
+play_strided          strided frames at 375 ns
+play_slow             read latency above the cover: playmiss, ERR_PLAY,
+                      PLAY_ERR, no hang
+play_toggle           disable with reads in flight, enable with a new base
+play_rerr             SLVERR on one playback read
+play_park             park mode over a ring wrap
+play_invalid          stored all-zero features replay as a valid event
+play_load             model load during contiguous playback at 400 ns: no
+                      playmiss in the run, load time printed, at most 15
+                      playback reads while a loader read waits
+play_load_strided     model load during strided playback at 375 ns, outside the
+                      rule of section 11.4: the load commits, load time and
+                      playmiss count printed, then a load with playback
+                      disabled while both wait for reads
+play_load_bound       play_load_strided at 99 cycles of read latency, the limit
+                      that section 9.3 derives at FEATURES 64: no playmiss in
+                      the run, load time printed
+play_load_enable      playback enabled while the loader holds all 16 reads
+play_load_f16         play_load at F16_E4_D4_C1, where the margin of playback
+                      is smallest (84 cycles)
+play_load_f32         play_load at F32_E5_D5_C2, four lines per read
+play_load_f64_e4      play_load at F64_E4_D4_C4
+play_load_bound_f16   play_load_bound at F16_E4_D4_C1 at its own limit of 105
+                      cycles
+play_taken            strided playback far behind at 300 cycles of read
+                      latency, then a load beside it with ARREADY low in half
+                      of the cycles: no playback read for a line already taken
+                      (see below), every word and the playmiss count as the
+                      model gives
+play_taken_f16        play_taken at F16_E4_D4_C1 at 250 cycles
+play_taken_contig     contiguous playback far behind at 400 cycles of read
+                      latency, then a load beside it with ARREADY low in 80 %
+                      of the cycles up to the disable: a request whose first
+                      line is taken while it waits is shown for the rest of
+                      its lines only, and the run fails when it saw none (see
+                      below), no playback read for a line already taken,
+                      every word and the playmiss count as the model gives
+play_taken_contig_f16 play_taken_contig at F16_E4_D4_C1 at 450 cycles, eight
+                      lines per read, over 3,000 crossings
+play_strided_split    strided frames at 375 ns with stride 0x537, some lines
+                      split at 4 KB: playmiss and ERR_PLAY as the model gives
+play_irq              each playback interrupt enabled alone and then all three,
+                      irq compared in every cycle, read errors for PLAY_ERR,
+                      crossing events set in cycle 1 exactly (section 11.2)
+play_reset            reset with reads outstanding, access in the first cycle
+play_spy              spy frames while playback is the source (scores mode),
+                      and a full-mode frame played back as a round trip, with
+                      three short events forced into the captured frame
+all_at_once           playback at 400 ns, spy, a second load, backpressure on
+                      every channel and register traffic, 20,000 crossings, no
+                      playmiss, load time printed
+long_random           random event errors, marker faults, loads, aborts, spy
+                      and playback changes and resets, 20,000 crossings and on
+                      to at most 60,000 until each of the seven kinds has
+                      occurred, failing if one has not
+===================== ==========================================================
 
 The memory model of the testbench takes a ready policy for each write channel
 (``--awready random|wvalid|wlast`` and ``--wready random|aw``). It pairs W
@@ -303,11 +312,18 @@ inside that window. The harness does not model the set cycle of a read error
 that section 11.2 gives.
 
 Every playback run also checks the reads of lines already taken (section
-11.2). A playback read first shown on the pins more than 2 cycles after cycle
-0 of the take of a line that starts in it fails the run. The bound is
-kPlayTakenShown in dv/model/etn_play_model.h. The second burst of a line
-split at 4 KB belongs to a read issued with the first, so only lines that
-start in a burst are checked. When a whole frame is taken before any of its
+11.2). A playback read first shown on the pins after cycle 0 of the take of a
+line that starts in it fails the run, and one first shown in cycle 0 or
+earlier is accepted. The bound is kPlayTakenShown in
+dv/model/etn_play_model.h. The second burst of a line split at 4 KB belongs
+to a read issued with the first, so only lines that start in a burst are
+checked. A read of contiguous lines whose first line is taken while the
+request waits unshown is shown for the rest of its lines. The model counts a
+read as such when it starts one line past a taken line that it leaves out,
+and its length is that of a read starting at the taken line less one line
+and differs from that of a read starting at its own first line. A read
+shortened at the end of a frame is therefore not counted. play_taken_contig
+fails when the count is zero. When a whole frame is taken before any of its
 reads, the model lets the next read start in the frame after it, at its ring
 position or a park store of the same window.
 
