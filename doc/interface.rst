@@ -987,13 +987,13 @@ many whole lines as fit in 16 beats, two at the default build. With any other
 stride a read holds one line. Near a 4 KB boundary a read takes the whole
 lines that fit before it, and a line that crosses the boundary is read alone
 in two bursts split there, the second burst being part of the read of the
-first. A line that a crossing has taken before its read is issued (section
-9.3) is not read, and reading goes on with the oldest line not yet taken, so
-playback catches up as soon as memory allows. Counted from the cycle 0 of a
-take, a request first shown on the pins in cycle 0 or earlier may still be
-for the taken line, and one first shown later is not. A request of two lines
-whose first line is taken before it is shown is shown for its second line
-only. The buffer holds 32 lines, and the space of a line is reserved when its
+first. A line that a crossing takes in or before the cycle in which its read
+is issued (section 9.3) is not read, and reading goes on with the oldest line
+not yet taken, so playback catches up as soon as memory allows. Counted from
+the cycle 0 of a take, a request first shown on the pins in cycle 0 or
+earlier may still be for the taken line, and one first shown later is not. A
+request of several lines that is not yet shown loses each of its leading
+lines as that line is taken, and is shown for the lines that remain. The buffer holds 32 lines, and the space of a line is reserved when its
 request is made, so every read beat is accepted. Read space is shared with
 the loader as section 9.3 gives.
 
