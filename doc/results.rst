@@ -25,19 +25,19 @@ Cells are standard cells outside the RAM macros.
 ================  ======  ==========  ==========  ===============
 Unit               Cells  Sequential  RAM macros  Before parity
 ================  ======  ==========  ==========  ===============
-etn_event_in       1,736         222           3            1,402
+etn_event_in       1,777         222           3            1,402
 etn_binning        4,764       1,092          68            4,714
 etn_bin_bank       5,424       1,501           0            5,341
 engines (16)      28,856         736         208           27,448
 etn_score_reduce   1,701         208           3            1,744
 etn_decision       1,252         203           3            1,158
 etn_latency_seq       28           5           3               29
-etn_model_loader   4,338         520           0            3,929
-etn_spy            4,562         467           9            4,528
-etn_playback       1,805         358           4            1,828
+etn_model_loader   4,355         520           0            3,929
+etn_spy            4,548         468           9            4,528
+etn_playback       1,981         360           4            1,828
 etn_axi_port       1,017         218           0            1,017
-etn_regs           3,471         919           2            3,152
-total             58,954       6,449         303           56,290
+etn_regs           3,509         919           2            3,152
+total             59,212       6,452         303           56,290
 ================  ======  ==========  ==========  ===============
 
 Storage that is written rarely or read at fixed cycles is held in 32x46
@@ -52,6 +52,9 @@ between synthesis runs.
 
 The last column gives the cells of the same run on the RTL of commit
 4c17e29, before parity scrubbing. Parity scrubbing added 2,664 cells in all.
+Against the build of release 1.2 (58,954 cells), the withdrawal of playback
+requests whose line is taken added 176 cells to playback and the SLOTS check
+17 to the loader.
 In the whole build one engine holds 1,803 cells, 88 more than the average
 engine before parity. Synthesized alone by the flow's synthesis step
 (``ETN_UNIT=engine``), the engine grew from 1,691 to 1,820 cells, 129 cells
@@ -75,8 +78,8 @@ layouts of section 3.
 ==============================  ===========
 Figure                          Value
 ==============================  ===========
-Worst setup slack, WC, 400 MHz  +386 ps
-Failing setup endpoints         0 of 15,170
+Worst setup slack, WC, 400 MHz  +377 ps
+Failing setup endpoints         0 of 15,173
 Wire parasitics                 none
 Hold                            not checked
 ==============================  ===========

@@ -148,8 +148,8 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Formal proofs | every proof passes | 34 of 34 pass: 22 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 8 cover tasks, 1,344 s in the CI run below | `make formal` |
 | Planted faults | every row caught or proved equivalent | 56 rows (two retired): 51 caught, 3 proved equivalent (m01, m42, m46), 2 waived by argument (m10, m11); m62 of the parity draw survived its first run and is caught since the window run has windows of one BX | `make mutants` |
 | CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 3,016 s wall (50.3 minutes) with four layouts running beside it, so the wall time of an idle machine was not measured in this version (1,769 s in the version before it); 11,159 CPU-s (186 CPU-minutes) | `bash .ci/run` |
-| Standard cells outside RAM macros, default build | at most 60,000 | 58,954 with parity scrubbing (56,290 before it), 303 RAM macros | `make synth` |
-| Worst setup slack at 400 MHz, slow corner | 0 ps or more | +386 ps before placement, no wire parasitics, 0 failing of 15,170 endpoints | `make synth` |
+| Standard cells outside RAM macros, default build | at most 60,000 | 59,212 (58,954 in release 1.2, 56,290 before parity scrubbing), 303 RAM macros | `make synth` |
+| Worst setup slack at 400 MHz, slow corner | 0 ps or more | +377 ps before placement, no wire parasitics, 0 failing of 15,173 endpoints | `make synth` |
 | Gate-level runs of F16_E4_D4_C1, synthesized netlist | every word right | 419 words of background, and 1,519 words across a model bank swap (90 of bank 0, 1,429 of bank 1), 0 failures | `make gate` |
 | Reset from X, F16_E4_D4_C1 netlist in Icarus | every control output known | 1,190 checks passed in 82 cycles | `make gate` |
 | Layout of the default build unit by unit, and of the whole binning unit | every unit routed, no DRC, no negative slack at WC and BC | 12 of 12 units pass, the eight that parity scrubbing changed laid out on the RTL of this version and the bin lane, spy, playback and AXI4 port on their layouts of commit b05c6b2, whose synthesized netlists are unchanged (Etna-BDT measured results, section 3.2). Worst slack +13.0 ps setup (event input) and +15.1 ps hold (playback). The whole binning unit passes over its eight lane blocks, WC setup +357.7 ps and hold +19.4 ps, BC setup +531.7 ps and hold +9.4 ps, 0 DRC (section 3.4) | `make pnr`, `make pnr-binning_hier` |
