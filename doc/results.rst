@@ -95,9 +95,16 @@ in which ``rst_n`` is low.
 Port delays are taken against a virtual clock with a source latency of
 200 ps, which stands for the clock tree of the logic on the far side of each
 port. The same figure is the ideal latency of the core clock before clock
-tree synthesis. A latency of 300 ps left hold violations at the unit outputs
-at the BC corner once the units were laid out alone. The insertion delay
-measured in each unit after clock tree synthesis is given in section 3.2.
+tree synthesis. The insertion delay measured in each unit after clock tree
+synthesis is given in section 3.2.
+
+Every input has a minimum delay of -50 ps and every output one of +50 ps, so
+across each boundary between units the two add up to zero. A driving unit is
+checked to hold its output until 150 ps after the virtual edge, and the
+receiving unit assumes no change before that point, so the hold margin of a
+boundary is checked once, split between its two sides. Before this version
+both minimum delays were +125 ps, which left the 250 ps between 75 ps and
+325 ps after the edge checked by neither side.
 
 2. Port budgets
 ===============
