@@ -102,9 +102,7 @@ Every input has a minimum delay of -50 ps and every output one of +50 ps, so
 across each boundary between units the two add up to zero. A driving unit is
 checked to hold its output until 150 ps after the virtual edge, and the
 receiving unit assumes no change before that point, so the hold margin of a
-boundary is checked once, split between its two sides. Before this version
-both minimum delays were +125 ps, which left the 250 ps between 75 ps and
-325 ps after the edge checked by neither side.
+boundary is checked once, split between its two sides.
 
 2. Port budgets
 ===============
