@@ -991,7 +991,8 @@ first. A line that a crossing takes in or before the cycle in which its read
 is issued (section 9.3) is not read, and reading goes on with the oldest line
 not yet taken, so playback catches up as soon as memory allows. Counted from
 the cycle 0 of a take, a request first shown on the pins in cycle 0 or
-earlier may still be for the taken line, and one first shown later is not. A
+earlier may still be for the taken line, and one first shown later is not,
+apart from the second burst of a split line whose first burst was shown. A
 request of several lines that is not yet shown loses each of its leading
 lines as that line is taken, and is shown for the lines that remain. The buffer holds 32 lines, and the space of a line is reserved when its
 request is made, so every read beat is accepted. Read space is shared with
