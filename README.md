@@ -184,6 +184,12 @@ Each row gives an open item of this version, release 1.2, and its reason.
 | A balanced clock tree of the whole block with an insertion delay near the SDC's 200 ps has not been shown. The earlier layout of the whole reduced build measured 304 to 752 ps. | The units are laid out alone, each with its own clock tree. |
 | Timing of the whole design is checked before placement only, with no wire parasitics and no hold check, and paths between units are timed only through the port budgets of syn/constraint.sdc. | The block is laid out unit by unit, with no layout of the whole. |
 | Strided playback above 99 cycles of read latency loses crossings while a model load runs (2,747 of about 2,924 at 375 ns in play_load_strided), and so does a strided line split at 4 KB (625 of 1,366 at stride 0x537). | Both are rules for software in the interface specification, section 11.4, as is SPY_LINES of 2 or more in full capture. |
+| The loader checker `a_abort_ends` is never checked in simulation. | It is written with the sequence operator `or`, which Verilator accepts and does not check. |
+| One-cycle resets are run only in reset_one_cycle, with both banks valid, in a first load and in a shadow load. None meets a load waiting for its bank, a drain, a commit cycle or an activation. | bank_random and parity_random draw resets of 2 to 9 cycles. |
+| The checks of a playback request withdrawn or shortened when its line is taken (`a_withdraw`, `a_show_untaken`, `a_withdraw_hidden`) run in simulation only. | Their induction needs the 2-bit debt never to wrap, which only a simulation checker asserts, and a PDR run gave no result in 900 s. |
+| The playback model accepts a frame's park store from any cycle between the first read of the frame before and the frame's own first read, and any whole number of lines in a read. | The cycle p of the interface specification, section 11.2, is not seen at the pins, and the model does not check that a read holds as many lines as fit. |
+| No proof checks the spy ring position when SPY_FRAMES changes. | The spy-frame proof holds SPY_FRAMES constant. The ring is checked in simulation by spy_ring, spy_ring_f16 and spy_scores. |
+| The spy checker's tracker of written lines has 2^17 entries, so its range check allows up to 131,071 lines. | SPY_LINES reaches 65,535. A missing status record is caught by `a_frame_lines` and `a_idle_clean`. |
 | The loader bound beside playback relies on the port's count of its own reads. | That a waiting loader read is always shown is argued in the interface specification, section 9.3, and is not proved. |
 | The spy-frame property is proved by bounded model checking only (the first frame to 56 cycles, a second one-line and one two-line frame to 64 cycles), so truncated and skipped frames, back-pressure on a second frame and three-line frames are reached only by cover tasks or in simulation. | No unbounded proof was found, and a cover task first reaches truncation and a skipped frame at cycles 863 and 873, far beyond the proof depths. |
 | The delivery of each word inside its window is asserted in simulation only, and the lane part of the tree-path proof runs at FEATURES 16 and 24 only. | The latency proof is cut at the input of the sequencer, and a proof of the whole top level did not finish in 20 minutes. |
