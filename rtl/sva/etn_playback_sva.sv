@@ -247,9 +247,8 @@ module etn_playback_sva
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> lines_passed >= lines_taken);
 
   a_debt_count :
-  assert property (@(posedge clk) disable iff (!rst_n) debt != '0 |-> int'(debt) + int'($past(
-      take
-  )) == lines_taken - lines_passed);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    debt != '0 |-> int'(debt) + int'(took) == lines_taken - lines_passed);
 
   // A request first shown after the cycle 0 of a take is never for the line
   // taken, and a line taken while its request waits off the pins is
