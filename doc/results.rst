@@ -193,6 +193,16 @@ utilization. The target passes a macro halo of 5 um to the flow, because
 with the 2 um halo of the config the power grid cannot reach the slivers of
 rows left between macros.
 
+The flow repairs hold after clock tree synthesis and stops when the buffers
+it has added reach 20 % of the instances. The decision, latency sequencer,
+score reduction, event input, spy, playback and AXI4 port repair instead from
+syn/cts_repair.tcl, which runs the same repair again while it stops at that
+allowance. Their inputs load register-file and RAM write pins, which hold
+for up to 50 ps and sit late on the clock tree. The first layout of the
+decision with the minimum port delays of section 1.3 stopped in the flow's
+own repair with 589 hold buffers and -57.0 ps of hold left, and the layout of
+section 3.2 inserted 899.
+
 After the flow, syn/pnr_sta.tcl times the layout with extracted parasitics at
 each corner. syn/pnr_report.py fails the unit unless every net is routed, the
 router reports no DRC violation, no setup or hold slack is negative at WC and
@@ -202,56 +212,49 @@ maximum delay.
 3.2 Units
 ---------
 
-The units that parity scrubbing changed were laid out by ``make pnr`` on the
-RTL of this version, release 1.2: the event input, the bin banks, the
-engine, score reduction, the decision, the latency sequencer, the model
-loader and the registers, and binning over its lane blocks (section 3.4).
-The event input, the loader and the registers were laid out with the budget
-rows of section 2 for the paths that parity scrubbing added. Their first
-layouts without those rows, the event input at -124.3 ps and the loader at
--116.5 ps of WC setup on those paths, are not given below.
+The units were laid out by ``make pnr`` on the RTL of this version with the
+minimum port delays of section 1.3, except the engine and the bin banks. Up
+to six layouts shared one 8-core machine of 24 GB with test runs, so the
+minutes below are longer than on an idle machine. The spy was stopped twice
+in detailed routing when the machine ran out of memory and was resumed from
+its global routing (``PNR_RESUME=1``). The minutes below do not count a
+routing that was stopped.
 
-The bin lane, spy, playback and AXI4 port keep their layouts of commit
-b05c6b2, whose RTL of these units is that of commit 4c17e29. Their own files
-did not change with parity scrubbing, but the package and interfaces they
-use did. Their netlists from the flow's synthesis step of ``make pnr``
-(``ETN_UNIT=name`` with the target ``synth``) were compared at this version
-and at commit 4c17e29. The netlists of the lane, playback and AXI4 port are
-the same files. The spy netlist differs only in two new inputs that no cell
-reads, the width of its metadata input and the index of the one metadata
-bit it reads. The cell counts of each pair are equal type by type. Each pair
-was also proved equivalent from a reset state of zero by a miter built in
-Yosys, with the RAM macros and clock gates cut out as black boxes, and ABC's
-``dprove``. These comparisons were run by hand, not by a make target.
+The detailed routing of the engine was stopped by the lack of memory twice
+(at 30 % of its first pass, and in its second pass with 1,289 violations
+left), and that of the bin banks once after 112 minutes, so neither has a
+layout of this version. Their timing after global routing, from OpenSTA on
+``5_1_grt.odb`` with the flow's estimated parasitics, is given in the
+following table in ps. The engine's netlist from the flow's synthesis of this
+version is the same as that of the run, apart from source attributes, because
+none of its files changed.
 
-The layouts shared one 8-core machine of 24 GB with other layouts, test
-runs and seed sweeps, so the minutes below are longer than on an idle
-machine. Detailed routing of the engine was stopped twice when the machine
-ran out of memory, and routing of the loader, the registers and binning
-was stopped once to leave memory to the engine. Each was resumed from its global
-routing (``PNR_RESUME=1``), and the minutes below do not count a routing
-that was stopped.
+==============  ========  =======  ========  =======  ============
+Unit            WC setup  WC hold  BC setup  BC hold  Hold buffers
+==============  ========  =======  ========  =======  ============
+etn_engine         +82.6    +75.4    +631.6    +23.2         1,307
+etn_bin_bank      +498.0    +38.8    +893.1    +41.0           298
+==============  ========  =======  ========  =======  ============
 
-The size of each layout is given in the following table, with the commit
-of the RTL it was made from. Core area is the cell area over the utilization
-that the flow reports. Minutes is the total of the flow's own stage times.
+The lane was laid out as the block of section 3.4 and not alone.
 
-================  =====  ======  ========  ============  =======  ========  ============
-Unit              Cells  Macros  Core um2  Hold buffers  Minutes  make pnr  RTL
-================  =====  ======  ========  ============  =======  ========  ============
-etn_event_in      2,668       3     6,640            34       18  PASS      this version
-etn_bin_lane        907       8    35,193            52       44  PASS      b05c6b2
-etn_bin_bank      7,947       0    10,938             0      117  PASS      this version
-etn_engine        5,780      13    44,183           224      118  PASS      this version
-etn_score_reduce  2,426       3     3,667             0       48  PASS      this version
-etn_decision      1,873       3     3,544             0       45  PASS      this version
-etn_latency_seq     486       3     3,710             2       43  PASS      this version
-etn_model_loader  4,705       0     2,079             0       25  PASS      this version
-etn_axi_port      1,630       0       564             0       25  PASS      b05c6b2
-etn_spy           5,869       9     8,559           174       50  PASS      b05c6b2
-etn_playback      3,010       4     9,950           140       50  PASS      b05c6b2
-etn_regs          4,651       2     2,574            17       76  PASS      this version
-================  =====  ======  ========  ============  =======  ========  ============
+The size of each layout of this version is given in the following table.
+Core area is the cell area over the utilization that the flow reports.
+Minutes is the total of the flow's own stage times.
+
+================  =====  ======  ========  ============  =======  ========
+Unit              Cells  Macros  Core um2  Hold buffers  Minutes  make pnr
+================  =====  ======  ========  ============  =======  ========
+etn_event_in      3,836       3     6,242         1,201       29  PASS
+etn_score_reduce  2,700       3     3,579           274       23  PASS
+etn_decision      2,772       3     3,511           899       21  PASS
+etn_latency_seq     491       3     3,720             7       18  PASS
+etn_model_loader  5,077       0     2,074           437       47  PASS
+etn_axi_port      2,707       0       493           511       13  PASS
+etn_spy           6,607       9     8,464           985       49  PASS
+etn_playback      4,168       4     9,888         1,127       45  PASS
+etn_regs          5,207       2     2,610           573      164  PASS
+================  =====  ======  ========  ============  =======  ========
 
 The timing of each layout is given in the following table. Slack is in ps
 after clock tree synthesis with extracted parasitics. The insertion delay and
@@ -261,36 +264,31 @@ SDC's figure of 200 ps.
 ================  ========  =======  ========  =======  =============  =============  ====
 Unit              WC setup  WC hold  BC setup  BC hold  Insertion min  Insertion max  Skew
 ================  ========  =======  ========  =======  =============  =============  ====
-etn_event_in         +13.0    +53.4    +230.2    +28.2             96            216   120
-etn_bin_lane        +675.9    +61.0    +927.2    +25.6             97            230   133
-etn_bin_bank        +523.0    +87.7    +909.5    +47.9            126            270   144
-etn_engine          +386.9    +75.3    +727.3    +21.7            131            253   122
-etn_score_reduce    +139.0    +64.9    +640.1    +32.4             63            137    73
-etn_decision        +691.5    +74.4    +906.9    +52.9             99            249   150
-etn_latency_seq     +850.0   +121.8    +932.6    +36.0             39             94    55
-etn_model_loader     +25.7    +53.4    +454.2    +25.8             86            198   112
-etn_axi_port         +49.2   +103.3    +172.3    +40.0             56            123    67
-etn_spy             +198.6   +101.4    +354.6    +20.0             80            175    95
-etn_playback         +52.5    +53.6    +130.7    +15.1            130            289   159
-etn_regs            +311.5    +78.5    +386.4    +36.1            103            255   152
+etn_event_in         +17.0    +33.0    +231.0    +11.0             96            216   120
+etn_score_reduce    +143.1    +47.1    +640.6     +6.6             64            137    73
+etn_decision        +640.9    +20.7    +876.2     +9.5             99            250   151
+etn_latency_seq     +813.5    +48.3    +913.1    +23.0             39             94    55
+etn_model_loader     +21.5    +22.9    +448.5     +7.5             87            209   122
+etn_axi_port         +49.5    +40.4    +171.4     +8.7             55            118    63
+etn_spy             +198.5    +69.0    +364.3    +13.5             84            189   106
+etn_playback         +37.8    +33.9    +124.0    +15.9            119            258   139
+etn_regs            +310.1    +20.5    +336.6    +11.4            103            255   152
 ================  ========  =======  ========  =======  =============  =============  ====
 
-The engine's 13 RAMs are placed on the power strap slots by
-syn/engine_macros.tcl, because the macro placer left one of them off the
-power grid (PDN-0233). The worst WC setup path of the engine starts at the
-input port ``bank_level_bins[2030]``, which carries 1,250 ps of input delay,
-and runs through the level-4 bin select and the compare to the address pin
-``addr_in[0]`` of the bank-1 level-5 node RAM (fakeram_512x8), with +386.9 ps
-of slack. The parity check and the forced branch of the level are not on it.
-
-The tightest setup of these layouts is the event input's +13.0 ps at WC,
-from the loader's bank valid flag ``model_bank_valid[0]`` to the output
-``model_bank_reading[1]``, which has 415 ps of the period (section 2). The
-tightest hold among the layouts of this version is the engine's +21.7 ps at
-BC. The minimum insertion delay of the latency
-sequencer (39 ps) and of score reduction (61 ps) is further below the SDC's
-200 ps than the 110 ps that syn/constraint.sdc assumes for hold at the
-ports, and hold still passes in both with extracted parasitics.
+The worst hold path that the repair met after clock tree synthesis, as its
+log gives it with the 20 ps margin, ended at a register, register-file or
+RAM pin loaded from an input in the engine (-313.2 ps), the lane, the bin
+banks, playback, the decision, the registers and the loader. In score
+reduction, the latency sequencer and the AXI4 port, whose clock trees are the
+shortest, it ended at an output (-29.2 ps at most, in the AXI4 port at read
+data that passes from the pins to a source). With the minimum delays of
+section 1.3 an input may change 150 ps after the virtual edge, while the
+capturing pins of the deeper units see the clock up to about 450 ps after
+it. The tightest setup of the table is the event input's +17.0 ps at WC, and
+the tightest hold the +6.6 ps of score reduction at BC. The engine's WC setup
+slack after global routing, +82.6 ps, is 304.3 ps below that of its layout
+in release 1.2, whose worst path started at the bin inputs that now carry
+hold buffers.
 
 The counter register files of etn_regs are written and read every cycle
 (the write enable, write mask and one read enable are tied high). Their
@@ -356,37 +354,32 @@ in the hold repair after clock tree synthesis with 3,637 and 3,641 hold
 buffers and -285.3 and -331.7 ps of hold left.
 
 The figures of both layouts are given in the following table, measured on
-the RTL of this version. The lane block is that of release 1.1 in its
-figures, because the lane did not change, and etn_binning was laid out
-again over it.
+the RTL of this version, with the minimum port delays of section 1.3, the
+lane block and etn_binning over it.
 
 ===========================  ===============  ===================
 Figure                       Lane block       etn_binning
 ===========================  ===============  ===================
-Standard cells                           880                1,463
+Standard cells                         1,339                1,815
 Macros                                     8  8 lane blocks, 4 RAMs
-Design area, utilization     4,870 um2, 39 %  122,670 um2, 72 %
+Design area, utilization     4,904 um2, 39 %  122,693 um2, 72 %
 Router DRC violations                      0                    0
-WC setup, hold (ps)          +710.5, +71.7    +357.7, +19.4
-BC setup, hold (ps)          +921.8, +32.3    +531.7, +9.4
-Hold buffers                              27                  136
-Clock insertion, skew (ps)   80 to 206, 125   110 to 211, 101
-Flow minutes, peak memory    28.6, 3.4 GB     35.5, 6.7 GB
+WC setup, hold (ps)          +616.7, +64.0    +333.8, +25.7
+BC setup, hold (ps)          +872.9, +11.2    +529.5, +15.4
+Hold buffers                             486                  544
+Clock insertion, skew (ps)   80 to 206, 126   109 to 214, 105
+Flow minutes, peak memory    27.5, 3.2 GB     81.5, 5.4 GB
 ===========================  ===============  ===================
 
 With extracted parasitics the lane clock pins see the clock 95 to 240 ps
 after the clock pin at WC and 51 to 135 ps at BC, the far lanes latest, and
 the lane's own tree adds 117 to 206 ps at WC behind the pin, figures taken
-on the first layout below.
+on a layout of release 1.2 and not measured again.
 
-A first layout with the same settings, whose eight lane pin buffers had the
-names of the nets they drive, passed with the same hold buffers and wire
-length and +7.7 ps of WC hold. Icarus rejects a netlist with such names, so
-the buffers were renamed and the layout of the table was made again. Its
-routed netlist, joined with that of the lane block, leaves reset with every
-control output known (``dv/gate/run_gate_units.py --netlist``, 200 checks in
-108 cycles), and ``bin_wr_values`` holds X after reset, which the check
-allows for data.
+The routed netlist of etn_binning, joined with that of the lane block, leaves
+reset with every control output known (``dv/gate/run_gate_units.py
+--netlist``, 200 checks in 108 cycles), and ``bin_wr_values`` holds X after
+reset, which the check allows for data.
 
 4. Gate-level runs
 ==================
@@ -436,21 +429,24 @@ or be known where no value is given. A unit with no routed netlist fails the
 target, and ``GATE_STAGE=synth`` takes the synthesized netlists instead. The
 runs have no SDF annotation.
 
-The results of ``make gate-units`` on the netlists of the layouts of this
-version (section 3.2) are given in the following table, with the whole
+The results of ``make gate-units`` on the routed netlists of the layouts of
+this version (section 3.2) are given in the following table, with the whole
 binning unit over its lane blocks run by ``dv/gate/run_gate_units.py
---netlist`` on the routed netlists of binning and the lane joined. The spy,
-playback and AXI4 port passed on their layouts of commit b05c6b2 in release
-1.1, and those layouts were not run again. The parity outputs of the
-decision, loader and registers were added to dv/gate/unit_controls.txt.
+--netlist`` on the routed netlists of binning and the lane joined. The bin
+banks, which have no layout of this version, were run from their
+synthesized netlist (``--stage synth``). ``make gate-units`` over
+all twelve units fails for this version, because the bin banks, the engine
+and the lane have no routed netlist of their own.
 
-=====================================  ========================
+=====================================  ==================================
 Figure                                 Value
-=====================================  ========================
-Units passing                          7 of 7, and binning (200 checks)
+=====================================  ==================================
+Routed units passing                   9 of 9 with a control output
+Bin banks, synthesized netlist         PASS, 300 checks
+Binning over its lane blocks           PASS, 200 checks
 Cycles per unit                        108
 Units with no reset or control output  etn_bin_lane, etn_engine
-=====================================  ========================
+=====================================  ==================================
 
 5. Simulation
 =============
@@ -559,10 +555,14 @@ earlier sweeps are pinned as lines of their own in the test list and run in
 6. CI run
 =========
 
-``bash .ci/run`` was run on a clean clone with an empty HOME on 8 cores. Its
-targets ran side by side (coverage after test) and took the wall and CPU
-times given in the following table. Four layouts ran beside it, so its wall
-times are longer than on an idle machine.
+``bash .ci/run`` was not run to its end on this version. Two runs beside the
+layouts were stopped to leave them memory. In the second, lint and elab
+passed and formal passed 32 of 34 proofs. The other two (spy_frame held_f16
+and deep_l1_f16) were killed when the machine ran out of memory and passed
+when run again alone (``dv/formal/run_formal.sh``, 195 s and 390 s). The
+wall and CPU times of the run of release 1.2 on a clean clone with an empty
+HOME on 8 cores, with four layouts beside it, are given in the following
+table.
 
 ============================  ======  ======
 Target                        Wall s  CPU s

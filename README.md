@@ -112,7 +112,12 @@ The following features are built and run in the top-level tests.
 
 The targets are those of the requirements, and each figure names the
 command that measured it. The Etna-BDT measured results give the layouts,
-cells, port budgets, gate-level runs, sweep and CI times in full.
+cells, port budgets, gate-level runs, sweep and CI times in full. The
+figures of `make test SEED=11` and of the sweeps are those of release 1.2,
+because the whole test list was not run to its end on this version. Its new
+lines (load_slots, reset_one_cycle, spy_ring, spy_backlog, play_taken and
+play_taken_contig, each at F64_E16_D6_C4 and F16_E4_D4_C1) and the lines
+nearest to each change were run alone and pass.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -147,28 +152,30 @@ cells, port budgets, gate-level runs, sweep and CI times in full.
 | Cover points of the test plan | every point hit | 83 of 83 hit, the 15 of parity scrubbing among them | `make coverage` |
 | Formal proofs | every proof passes | 34 of 34 pass: 22 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 8 cover tasks, 1,344 s in the CI run below | `make formal` |
 | Planted faults | every row caught or proved equivalent | 56 rows (two retired): 51 caught, 3 proved equivalent (m01, m42, m46), 2 waived by argument (m10, m11); m62 of the parity draw survived its first run and is caught since the window run has windows of one BX | `make mutants` |
-| CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 3,016 s wall (50.3 minutes) with four layouts running beside it, so the wall time of an idle machine was not measured in this version (1,769 s in the version before it); 11,159 CPU-s (186 CPU-minutes) | `bash .ci/run` |
+| CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | not measured in this version: its run beside the layouts was stopped twice to leave them memory, after lint and elab had passed and formal had passed 32 of 34 proofs, the other two killed by the lack of memory and passed when run again. Release 1.2 took 3,016 s with four layouts beside it and 11,159 CPU-s | `bash .ci/run` |
 | Standard cells outside RAM macros, default build | at most 60,000 | 59,212 (58,954 in release 1.2, 56,290 before parity scrubbing), 303 RAM macros | `make synth` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | +377 ps before placement, no wire parasitics, 0 failing of 15,173 endpoints | `make synth` |
 | Gate-level runs of F16_E4_D4_C1, synthesized netlist | every word right | 419 words of background, and 1,519 words across a model bank swap (90 of bank 0, 1,429 of bank 1), 0 failures | `make gate` |
 | Reset from X, F16_E4_D4_C1 netlist in Icarus | every control output known | 1,190 checks passed in 82 cycles | `make gate` |
-| Layout of the default build unit by unit, and of the whole binning unit | every unit routed, no DRC, no negative slack at WC and BC | 12 of 12 units pass, the eight that parity scrubbing changed laid out on the RTL of this version and the bin lane, spy, playback and AXI4 port on their layouts of commit b05c6b2, whose synthesized netlists are unchanged (Etna-BDT measured results, section 3.2). Worst slack +13.0 ps setup (event input) and +15.1 ps hold (playback). The whole binning unit passes over its eight lane blocks, WC setup +357.7 ps and hold +19.4 ps, BC setup +531.7 ps and hold +9.4 ps, 0 DRC (section 3.4) | `make pnr`, `make pnr-binning_hier` |
-| Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | 7 of 7 units with a control output pass in 108 cycles each on their layouts of this version, and the whole binning unit over its lane blocks (200 checks); the spy, playback and AXI4 port passed on their unchanged layouts in release 1.1; the binning lane and the engine have no reset or control output | `make gate-units`, `dv/gate/run_gate_units.py --netlist` for binning |
+| Layout of the default build unit by unit, and of the whole binning unit | every unit routed, no DRC, no negative slack at WC and BC | 10 of 12 units pass on the RTL of this version with the minimum port delays that add up to zero across each boundary: every unit but the engine and the bin banks, the lane as the block of the binning layout (Etna-BDT measured results, section 3.2). Worst slack +17.0 ps setup (event input, WC) and +6.6 ps hold (score reduction, BC). The engine and the bin banks meet setup and hold after global routing, and their detailed routing did not finish. The whole binning unit passes over its eight lane blocks on the RTL of this version, WC setup +333.8 ps and hold +25.7 ps, BC setup +529.5 ps and hold +15.4 ps, 0 DRC (section 3.4) | `make pnr`, `make pnr-binning_hier` |
+| Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | 9 of 9 laid-out units with a control output pass in 108 cycles each on their layouts of this version; the bin banks pass from their synthesized netlist (300 checks) and the whole binning unit over its lane blocks (200 checks); the binning lane and the engine have no reset or control output | `make gate-units`, `dv/gate/run_gate_units.py --netlist` for binning and `--stage synth` for the bin banks |
 
 ## Releases
 
 | Release | Content |
 |---|---|
 | 1.1 | The RTL of commit 4c17e29 with two model banks, every unit and the whole binning unit laid out at the shipped size. |
-| 1.2 | This version: parity scrubbing of the node tables added to release 1.1, with the units it changed and the whole binning unit laid out again (Etna-BDT measured results, section 3). |
+| 1.2 | The RTL of commit ab82976: parity scrubbing of the node tables added to release 1.1, with the units it changed and the whole binning unit laid out again. |
+
+This version mends release 1.2 (the SLOTS check of the loader, the spy ring after SPY_FRAMES grows, playback requests for lines already taken, two bound checkers and the checkers that reached across a reset) and gives the unit ports minimum delays that add up to zero across each boundary. It is not a release, because the engine and the bin banks were not laid out again (known issues).
 
 ## Known issues
 
-Each row gives an open item of this version, release 1.2, and its reason.
+Each row gives an open item of this version and its reason.
 
 | Open item | Reason |
 |---|---|
-| The bin lane, spy, playback and AXI4 port were not laid out again for release 1.2, and their layouts are of commit b05c6b2. | Their synthesized netlists at this version and at commit 4c17e29 were compared and proved equivalent by hand, not by a make target (Etna-BDT measured results, section 3.2). |
+| The engine and the bin banks have no layout of this version, and the lane was laid out only as the block of `make pnr-binning_hier`, not alone (`make pnr UNIT=bin_lane`). `make pnr` therefore does not pass for this version. | The detailed routing of the engine ran out of memory twice and that of the bin banks once, on a machine shared with other layouts and test runs. After global routing both meet setup and hold at WC and BC on estimated parasitics (Etna-BDT measured results, section 3.2). |
 | One engine with the parity checks, synthesized alone, grew by 129 cells against the plan's budget of about 120. | The check is an XOR tree with a one-bit registered result and the scrub control is shared, as planned. In the whole build (`make synth`) the engines grew by 88 cells each. |
 | The parity proof assumes even parity in every node row but the one it watches, and the scrub path proof checks one engine with no table writes, both at FEATURES 16 and DEPTH 4 and 5 only. | The proofs close by k-induction at that size. The drain rule that keeps writes away from a bank in use is proved by the bank proof. |
 | The bound checker of the fail bit (`a_fail_from_words`) takes each node word from the RAM read data of the slot's bank, picked by the bank bit of the level stage, and XORs it itself, so it still shares the RAM read with the design, that is its address and enable. At levels 0 to 2, whose two banks sit in one macro, that read data is the compared word itself. | The checker cannot read a table by an address of its own at its bind point. The scrub path proof checks the addresses of scrub crossings, and the top-level runs and the engine unit testbench check the values end to end. |
@@ -182,7 +189,7 @@ Each row gives an open item of this version, release 1.2, and its reason.
 | The latency sequencer releases the word held in the slot of the due crossing without comparing the word's crossing tag with that crossing. | The held words moved into a register file that is read in phase 9, and no compare of the tag read from it was added. Constant latency is still proved by the latency proof, and the testbench checks the crossing id of every word. |
 | The 64:1 bin select is timed inside one engine only, from the port budget of its bin inputs. | The bin banks, engine and binning are not laid out together. |
 | A balanced clock tree of the whole block with an insertion delay near the SDC's 200 ps has not been shown. The earlier layout of the whole reduced build measured 304 to 752 ps. | The units are laid out alone, each with its own clock tree. |
-| Timing of the whole design is checked before placement only, with no wire parasitics and no hold check, and paths between units are timed only through the port budgets of syn/constraint.sdc. | The block is laid out unit by unit, with no layout of the whole. |
+| Timing of the whole design is checked before placement only, with no wire parasitics and no hold check, and paths between units are timed only through the port budgets of syn/constraint.sdc. Hold at a boundary is checked once, split at 150 ps after the virtual edge, so it holds in the assembled block only while the clock reaches every unit's clock pin at the same time. | The block is laid out unit by unit, with no layout of the whole. |
 | Strided playback above 99 cycles of read latency loses crossings while a model load runs (2,747 of about 2,924 at 375 ns in play_load_strided), and so does a strided line split at 4 KB (625 of 1,366 at stride 0x537). | Both are rules for software in the interface specification, section 11.4, as is SPY_LINES of 2 or more in full capture. |
 | The loader checker `a_abort_ends` is never checked in simulation. | It is written with the sequence operator `or`, which Verilator accepts and does not check. |
 | One-cycle resets are run only in reset_one_cycle, with both banks valid, in a first load and in a shadow load. None meets a load waiting for its bank, a drain, a commit cycle or an activation. | bank_random and parity_random draw resets of 2 to 9 cycles. |
