@@ -1000,11 +1000,13 @@ the loader as section 9.3 gives.
 
 CTRL.PLAY_PARK and PLAY_PARK are taken for a frame in one cycle p, and a
 write applies to the frame when its write cycle (section 10.1) is before p.
-For the first frame after an enable written in cycle e, p is e + 17. For
-each later frame, p is the cycle in which the request for the last read of
-the frame before it is made, or in which its last line is skipped as taken.
-In pin cycles, p is at least one cycle before that last read is first shown,
-and at least 9 cycles before the first read of the frame is first shown.
+For the first frame after an enable, p is the 17th cycle after the cycle in
+which the enable is taken, e + 18 for an enable written in cycle e and taken
+at once. For each later frame, p is the cycle in which the request for the
+last read of the frame before it is made, or in which its last line is
+skipped as taken. In pin cycles, p is at least one cycle before that last
+read is first shown, and at least 9 cycles before the first read of the
+frame is first shown.
 
 **Buffered lines.** A line whose last beat is accepted at the pins in cycle t
 is buffered from cycle t + 2 on, and a read whose last beat is accepted in
