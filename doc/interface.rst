@@ -856,7 +856,10 @@ write cycle                                     window in progress is
                                                 discarded
 read of a register accepted in the write cycle  read returns the old value
 of a write of that register, or earlier
-SPY_*, PLAY_* write during an active frame      applies at the next frame start
+SPY_* write during an active frame              applies at the next frame start
+PLAY_* write while playback is enabled          applies at the next enable,
+                                                PLAY_PARK and CTRL.PLAY_PARK
+                                                at the cycle p of section 11.2
 =============================================== ===============================
 
 11. Spy and playback
