@@ -155,12 +155,29 @@ playback           enable and frame settings to the busy    registers 500, playb
 The two rows of parity scrubbing were added after the first layouts of
 the event input and the loader on its RTL failed on these paths with the
 default split (-124.3 ps and -116.5 ps at WC), and the synthesized units of
-this version (event input, binning over its lane blocks, bin banks, engine,
+release 1.2 (event input, binning over its lane blocks, bin banks, engine,
 score reduction, decision, latency sequencer, loader and registers) were
 then searched again for paths from an input to an output by
 syn/through_paths.tcl, run through the flow's ``run`` target on each
-``1_synth.odb``. It found no others apart from those of ``rst_n``. The
-AXI4-Lite subordinate registers every write and the event input
+``1_synth.odb``. It found no others apart from those of ``rst_n``. On the
+RTL of this version the loader, spy and playback, whose RTL changed after
+release 1.2, were searched in the same way. They hold the paths of the table
+and three more in playback, which the table does not list. Their chains add
+up to one period because the budgets at each boundary do, as the following
+table gives.
+
+=================================================  ===================================
+Playback path                                      Chain and budget (ps)
+=================================================  ===================================
+enable to the AR request of the AXI4 port          registers 500, playback 300, port
+                                                   450, pins 1,250
+enable to the source select of the event input     registers 500, playback 200, event
+                                                   input 850, playback 950
+read valid and last of the AXI4 port to the busy   port 500, playback 800, registers
+flag                                               1,200
+=================================================  ===================================
+
+The AXI4-Lite subordinate registers every write and the event input
 registers the orbit marker at its pin, so no path starts at the AXI4-Lite
 or orbit pins and passes through a unit. The playback frame start keeps its
 earlier split of 250 ps in playback, although it now leaves the event input
@@ -212,31 +229,16 @@ maximum delay.
 3.2 Units
 ---------
 
-The units were laid out by ``make pnr`` on the RTL of this version with the
-minimum port delays of section 1.3, except the engine and the bin banks. Up
-to six layouts shared one 8-core machine of 24 GB with test runs, so the
-minutes below are longer than on an idle machine. The spy was stopped twice
-in detailed routing when the machine ran out of memory and was resumed from
-its global routing (``PNR_RESUME=1``). The minutes below do not count a
-routing that was stopped.
-
-The detailed routing of the engine was stopped by the lack of memory twice
-(at 30 % of its first pass, and in its second pass with 1,289 violations
-left), and that of the bin banks once after 112 minutes, so neither has a
-layout of this version. Their timing after global routing, from OpenSTA on
-``5_1_grt.odb`` with the flow's estimated parasitics, is given in the
-following table in ps. The engine's netlist from the flow's synthesis of this
-version is the same as that of the run, apart from source attributes, because
-none of its files changed.
-
-==============  ========  =======  ========  =======  ============
-Unit            WC setup  WC hold  BC setup  BC hold  Hold buffers
-==============  ========  =======  ========  =======  ============
-etn_engine         +82.6    +75.4    +631.6    +23.2         1,307
-etn_bin_bank      +498.0    +38.8    +893.1    +41.0           298
-==============  ========  =======  ========  =======  ============
-
-The lane was laid out as the block of section 3.4 and not alone.
+Every unit was laid out by ``make pnr`` on the RTL of this version with the
+minimum port delays of section 1.3, on one 8-core machine of 24 GB. Up to
+six layouts shared it with test runs, so their minutes below are longer than
+on an idle machine. The spy was stopped twice in detailed routing when the
+machine ran out of memory and was resumed from its global routing
+(``PNR_RESUME=1``), and the minutes below do not count a routing that was
+stopped. The engine (5 cores), the bin banks and the lane (3 cores each)
+were laid out later, side by side with no test list beside them. The engine's
+detailed routing peaked at 13.0 GB, and two earlier attempts of it beside
+other layouts had been stopped by the lack of memory.
 
 The size of each layout of this version is given in the following table.
 Core area is the cell area over the utilization that the flow reports.
@@ -246,6 +248,9 @@ Minutes is the total of the flow's own stage times.
 Unit              Cells  Macros  Core um2  Hold buffers  Minutes  make pnr
 ================  =====  ======  ========  ============  =======  ========
 etn_event_in      3,836       3     6,242         1,201       29  PASS
+etn_bin_lane      1,590       8    36,059           731        8  PASS
+etn_bin_bank      8,243       0    11,100           298       34  PASS
+etn_engine        6,863      13    44,046         1,307       28  PASS
 etn_score_reduce  2,700       3     3,579           274       23  PASS
 etn_decision      2,772       3     3,511           899       21  PASS
 etn_latency_seq     491       3     3,720             7       18  PASS
@@ -265,6 +270,9 @@ SDC's figure of 200 ps.
 Unit              WC setup  WC hold  BC setup  BC hold  Insertion min  Insertion max  Skew
 ================  ========  =======  ========  =======  =============  =============  ====
 etn_event_in         +17.0    +33.0    +231.0    +11.0             96            216   120
+etn_bin_lane        +594.2    +64.7    +877.0     +9.2             96            225   129
+etn_bin_bank        +515.9    +39.1    +897.4    +35.0            126            270   144
+etn_engine          +113.5    +75.3    +642.1    +21.6            130            253   123
 etn_score_reduce    +143.1    +47.1    +640.6     +6.6             64            137    73
 etn_decision        +640.9    +20.7    +876.2     +9.5             99            250   151
 etn_latency_seq     +813.5    +48.3    +913.1    +23.0             39             94    55
@@ -286,9 +294,9 @@ section 1.3 an input may change 150 ps after the virtual edge, while the
 capturing pins of the deeper units see the clock up to about 450 ps after
 it. The tightest setup of the table is the event input's +17.0 ps at WC, and
 the tightest hold the +6.6 ps of score reduction at BC. The engine's WC setup
-slack after global routing, +82.6 ps, is 304.3 ps below that of its layout
-in release 1.2, whose worst path started at the bin inputs that now carry
-hold buffers.
+slack, +113.5 ps, is 273.4 ps below that of its layout in release 1.2. Its
+worst path runs from the ``load_we`` input to the address of a leaf RAM
+through 23 hold buffers.
 
 The counter register files of etn_regs are written and read every cycle
 (the write enable, write mask and one read enable are tied high). Their
@@ -432,17 +440,16 @@ runs have no SDF annotation.
 The results of ``make gate-units`` on the routed netlists of the layouts of
 this version (section 3.2) are given in the following table, with the whole
 binning unit over its lane blocks run by ``dv/gate/run_gate_units.py
---netlist`` on the routed netlists of binning and the lane joined. The bin
-banks, which have no layout of this version, were run from their
-synthesized netlist (``--stage synth``). ``make gate-units`` over
-all twelve units fails for this version, because the bin banks, the engine
-and the lane have no routed netlist of their own.
+--netlist`` on the routed netlists of binning and the lane joined. The
+target was run twice, once on the nine units laid out first and once
+(``UNIT="bin_lane bin_bank engine"``) on the three laid out later, because
+the two sets of layouts were made in separate work folders.
 
 =====================================  ==================================
 Figure                                 Value
 =====================================  ==================================
-Routed units passing                   9 of 9 with a control output
-Bin banks, synthesized netlist         PASS, 300 checks
+Routed units passing                   10 of 10 with a control output
+Bin banks, routed netlist              PASS, 300 checks
 Binning over its lane blocks           PASS, 200 checks
 Cycles per unit                        108
 Units with no reset or control output  etn_bin_lane, etn_engine
@@ -456,14 +463,14 @@ Units with no reset or control output  etn_bin_lane, etn_engine
 
 ``make test SEED=11`` compares the reads of the error counters, INPUT_ERR,
 ORBIT_ERR and IRQ_STATUS with the reference model at their counting cycle.
-The reads compared in its 210 runs, summed from the runs' own counts, are
+The reads compared in its 222 runs, summed from the runs' own counts, are
 given in the following table.
 
 ===================  ======
 Reads compared        Count
 ===================  ======
-error counter reads  17,076
-IRQ_STATUS reads     22,188
+error counter reads  15,165
+IRQ_STATUS reads     23,782
 ===================  ======
 
 ERR_PLAY and the PLAY_ERR bit of a read error are compared within a window
@@ -483,7 +490,7 @@ occurred. Its sweeps are given in the following table. On the RTL of
 commit 4c17e29 it was run by
 ``make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'``,
 which runs bank_random_f16 twice at F16_E4_D4_C1, once as its own build and
-once as the named one. On the RTL of this version it was run at the own
+once as the named one. On the RTL of release 1.2 it was run at the own
 build of each line only, by
 ``make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS=own``.
 
@@ -493,8 +500,8 @@ RTL            Line              Build            Seeds    Words checked  Runs p
 4c17e29        bank_random       F64_E16_D6_C4    1 to 50        974,522  50 of 50      crossing 13,425
 4c17e29        bank_random       F16_E4_D4_C1     1 to 50        946,683  50 of 50      crossing 2,741
 4c17e29        bank_random_f16   F16_E4_D4_C1     1 to 50        946,683  50 of 50      crossing 2,741
-this version   bank_random       F64_E16_D6_C4    1 to 50        974,541  50 of 50      crossing 13,425
-this version   bank_random_f16   F16_E4_D4_C1     1 to 50        946,702  50 of 50      crossing 2,741
+ab82976        bank_random       F64_E16_D6_C4    1 to 50        974,541  50 of 50      crossing 13,425
+ab82976        bank_random_f16   F16_E4_D4_C1     1 to 50        946,702  50 of 50      crossing 2,741
 =============  ================  ===============  =======  =============  ============  ==================
 
 Each run lasts 20,000 crossings and goes on to at most 60,000 until every
@@ -505,7 +512,7 @@ that differ were not found.
 The random parity run flips node words of the shadow, loads with and without
 PARITY_INJECT, and changes scrub windows, swaps, clears, RUN and resets at
 random times, and fails unless each kind of action, event failures, scrub
-failures and a pass occurred. Its sweep on the RTL of this version was run
+failures and a pass occurred. Its sweep on the RTL of release 1.2 was run
 by ``make sweep SEEDS=1-50 SWEEP_RUNS='^parity_random(_f16)?$'
 SWEEP_BUILDS='own F16_E4_D4_C1'`` and is given in the following table, with
 the crossings of the longest run of each line. Each
@@ -524,7 +531,7 @@ A first sweep, with runs of exactly 20,000 crossings, failed 11 of 150 runs
 (10 at F64_E16_D6_C4) because no reset had occurred, since a load takes about
 a thousand crossings there. Every word of those runs was right.
 
-The other random lines were swept on the RTL of this version by
+The other random lines were swept on the RTL of release 1.2 by
 ``make sweep SEEDS=1-50 SWEEP_RUNS='^long_random$' SWEEP_BUILDS='own F16_E4_D4_C1'``
 and ``make sweep SEEDS=1-50 SWEEP_RUNS='^(all_at_once|ties_gen|errors_gen)$'``,
 with the results given in the following table.
@@ -555,28 +562,24 @@ earlier sweeps are pinned as lines of their own in the test list and run in
 6. CI run
 =========
 
-``bash .ci/run`` was not run to its end on this version. Two runs beside the
-layouts were stopped to leave them memory. In the second, lint and elab
-passed and formal passed 32 of 34 proofs. The other two (spy_frame held_f16
-and deep_l1_f16) were killed when the machine ran out of memory and passed
-when run again alone (``dv/formal/run_formal.sh``, 195 s and 390 s). The
-wall and CPU times of the run of release 1.2 on a clean clone with an empty
-HOME on 8 cores, with four layouts beside it, are given in the following
-table.
+``bash .ci/run`` passed on a clean clone of commit 66e6b14, which holds the
+RTL, testbench and scripts of this version, with an empty HOME on 8 cores and
+no layout beside it. The wall and CPU times of its targets are given in the
+following table.
 
 ============================  ======  ======
 Target                        Wall s  CPU s
 ============================  ======  ======
-lint                             365     143
-elab                              81      29
-test                           2,983   3,406
-coverage                           5       5
-formal                         1,903   2,548
-mutants                        2,353   5,001
-whole run, installs included   3,016  11,159
+lint                             148      67
+elab                              23      11
+test                             670   1,817
+coverage                           3       3
+formal                           613   1,316
+mutants                          746   2,235
+whole run, installs included     757   5,459
 ============================  ======  ======
 
 Test runs the list once on coverage builds, and coverage reads those counts.
 Every planted fault runs against a unit testbench or a run at F16_E4_D4_C1 or
 F32_E5_D5_C2 with its compiles cached, and the default build is compiled
-once. The equivalence proof of m01 (2,351 s in this run) sets the wall time of mutants.
+once. The equivalence proof of m01 (745 s in this run) sets the wall time of mutants.

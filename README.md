@@ -113,31 +113,30 @@ The following features are built and run in the top-level tests.
 The targets are those of the requirements, and each figure names the
 command that measured it. The Etna-BDT measured results give the layouts,
 cells, port budgets, gate-level runs, sweep and CI times in full. The
-figures of `make test SEED=11` and of the sweeps are those of release 1.2,
-because the whole test list was not run to its end on this version. Its new
-lines (load_slots, reset_one_cycle, spy_ring, spy_backlog, play_taken and
-play_taken_contig, each at F64_E16_D6_C4 and F16_E4_D4_C1) and the lines
-nearest to each change were run alone and pass.
+figures of `make test SEED=11`, `make coverage`, `make formal` and
+`make mutants` are those of the CI run of this version, in which all 222 runs
+of the test list passed. The sweeps were run on the RTL of release 1.2 and
+not again.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Latency of every word, every test | exactly 90 cycles | 90 to 90 cycles in all 210 runs | `make test SEED=11` |
+| Latency of every word, every test | exactly 90 cycles | 90 to 90 cycles in all 222 runs | `make test SEED=11` |
 | Events accepted | one every crossing | one word per crossing in every run, spy and playback runs included | `make test SEED=11` |
 | Full spy capture, responses at 400 ns | no truncated or skipped frame | none in 124 frames (15 rings of 8), 9.12 write beats per crossing, also with AWREADY waiting for WVALID or for WLAST and with WREADY waiting for the AW | `make test SEED=11` (spy_full_rate, spy_wfirst, spy_wlast, spy_afirst) |
 | Playback, contiguous lines at 400 ns | no lost crossing | 0 playmiss | `make test SEED=11` (play_contig) |
 | Playback, strided lines at 375 ns, no line across 4 KB | no lost crossing | 0 playmiss | `make test SEED=11` (play_strided) |
-| Model load beside contiguous playback at 400 ns | no lost crossing | 0 playmiss at F64_E16_D6_C4 (load in 25,034 cycles, 8,538 without playback), F16_E4_D4_C1 (3,322 cycles), F32_E5_D5_C2 (6,854 cycles) and F64_E4_D4_C4 (9,960 cycles) | `make test SEED=11` (play_load, play_load_f16, play_load_f32, play_load_f64_e4) |
-| Model load beside strided playback at the latency of the interface specification, section 9.3 | no lost crossing | 0 playmiss at 99 cycles (F64_E16_D6_C4, load in 8,333 cycles) and 105 cycles (F16_E4_D4_C1, 1,462 cycles) | `make test SEED=11` (play_load_bound, play_load_bound_f16) |
+| Model load beside contiguous playback at 400 ns | no lost crossing | 0 playmiss at F64_E16_D6_C4 (load in 24,676 cycles, 8,508 without playback), F16_E4_D4_C1 (3,309 cycles), F32_E5_D5_C2 (6,853 cycles) and F64_E4_D4_C4 (9,976 cycles) | `make test SEED=11` (play_load, play_load_f16, play_load_f32, play_load_f64_e4) |
+| Model load beside strided playback at the latency of the interface specification, section 9.3 | no lost crossing | 0 playmiss at 99 cycles (F64_E16_D6_C4, load in 18,438 cycles) and 105 cycles (F16_E4_D4_C1, 2,283 cycles) | `make test SEED=11` (play_load_bound, play_load_bound_f16) |
 | Loader reads outstanding beside playback | at most 2 | at most 2 in every playback run | `make test SEED=11` |
-| Playback with a full-mode spy and a second load, backpressure on every channel | every word right, no lost crossing | 20,096 words, 0 playmiss, load in 24,727 cycles | `make test SEED=11` (all_at_once) |
+| Playback with a full-mode spy and a second load, backpressure on every channel | every word right, no lost crossing | 20,098 words, 0 playmiss, load in 24,763 cycles | `make test SEED=11` (all_at_once) |
 | Score error against onnxruntime | at most 80 LSB per class | 10.1 LSB worst class, 1.2 to 1.6 LSB mean | `make test SEED=11` (ort_check on 20,000 crossings) |
-| Error counters and INPUT_ERR and ORBIT_ERR at their counting cycle | every read exact | 17,076 counter reads, ERR_PARITY among them, and 22,188 IRQ_STATUS reads compared exactly in the 210 runs | `make test SEED=11` |
+| Error counters and INPUT_ERR and ORBIT_ERR at their counting cycle | every read exact | 15,165 counter reads, ERR_PARITY among them, and 23,782 IRQ_STATUS reads compared exactly in the 222 runs | `make test SEED=11` |
 | Decision agreement | at least 99.5 % | 100 %, no disagreement | `make test SEED=11` |
 | Swap between two models that disagree, crossings in flight in every stage | every word scored by the model of its own bank, the first crossing of the new orbit on the new bank | every word right at F64_E16_D6_C4, F16_E4_D4_C1, F32_E5_D5_C2 and F64_E16_D8_C4, and with every crossing valid, at each of the 14 or 15 crossings around the boundary a word that the other bank would score differently in each of 6 swaps | `make test SEED=11` (swap, swap_f16, swap_f32, swap_d8, swap_stages, swap_stages_f16, swap_stages_f32, swap_stages_d8) |
-| Load of the shadow bank at full trigger rate with a full-mode spy | no word wrong or masked, no crossing lost | none, load in 7,501 cycles against 3,571 with no crossing in flight (F64_E16_D6_C4) and in 635 cycles against 579 (F16_E4_D4_C1) | `make test SEED=11` (shadow_load, shadow_load_f16) |
+| Load of the shadow bank at full trigger rate with a full-mode spy | no word wrong or masked, no crossing lost | none, load in 7,500 cycles against 3,571 with no crossing in flight (F64_E16_D6_C4) and in 634 cycles against 579 (F16_E4_D4_C1) | `make test SEED=11` (shadow_load, shadow_load_f16) |
 | LOAD one cycle after a swap, read latency 1 | no write into a bank a crossing in flight is tagged with | none (bound checker), wait of 41 cycles (F64_E16_D6_C4) and 37 cycles (F16_E4_D4_C1), first read in cycle s + 1 | `make test SEED=11` (load_after_swap, load_after_swap_f16) |
 | Refusals, cancellations and one-cycle meetings of the bank control | every one at its cycle | every case of the interface specification, sections 12.5 and 12.6, that can occur | `make test SEED=11` (refusals_f16, refusal_cycles_f16, meetings_f16, reset_boundary, reset_boundary_f16, first_load_f16, reload_run_clear_f16, shadow_slverr_f16, play_swap_f16) |
-| Random loads, aborts, swaps, RUN changes and resets at overlapping cycles | every word and every register outcome right, every kind of action in every run | 100 of 100 runs on the RTL of this version (50 seeds of bank_random at F64_E16_D6_C4, 974,541 words, and of bank_random_f16 at F16_E4_D4_C1, 946,702 words), all 23 kinds of action in every run | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS=own` |
+| Random loads, aborts, swaps, RUN changes and resets at overlapping cycles | every word and every register outcome right, every kind of action in every run | 100 of 100 runs on the RTL of release 1.2 (50 seeds of bank_random at F64_E16_D6_C4, 974,541 words, and of bank_random_f16 at F16_E4_D4_C1, 946,702 words), all 23 kinds of action in every run | `make sweep SEEDS=1-50 SWEEP_RUNS='^bank_random(_f16)?$' SWEEP_BUILDS=own` |
 | Parity failure of a flipped node word at every level, in several engines and slots of both banks | PERR in exactly the classes of the slot, only those trigger bits masked, every other class exact | every word right, each flip read by event crossings, and words with and without PERR in each round, at F64_E16_D6_C4, F16_E4_D4_C1, F32_E5_D5_C2 and F64_E16_D8_C4 (1,682, 1,383, 1,461 and 2,482 crossings) | `make test SEED=11` (parity_flip, parity_flip_f16, parity_flip_f32, parity_flip_d8) |
 | Scrubbing of node rows that no event reads | found within one pass of the bank | every flip found in the first pass at the four builds above and at F64_E4_D4_C4 (DEPTH 4), with its capture | `make test SEED=11` (parity_scrub, parity_scrub_f16, parity_scrub_f32, parity_scrub_d8, parity_scrub_f64_e4) |
 | Shadow bank, playback in the window, swaps in a pass, reset, injection, invalid banks and windows | every word and register read as the model gives | every case of the test plan, section 9.2, at F16_E4_D4_C1, and every meeting point of the interface specification, section 13.6, hit | `make test SEED=11` (parity_shadow_f16, parity_play_f16, parity_swap_pass_f16, parity_reset_f16, parity_inject_f16, parity_invalid_f16, parity_window_f16) |
@@ -148,17 +147,17 @@ nearest to each change were run alone and pass.
 | ERR_PARITY and ERR_STRAY past 65,535 | held at 65,535 until cleared | both read 65,535 for more than 1,000 further errors, 1 after a clear in the cycle after an increment and 0 after one in the cycle after that | `make test SEED=11` (saturate_f16) |
 | Random flips, injections, scrub windows, loads, swaps and resets | every word and register outcome right, every kind of action in every run | 150 of 150 runs (50 seeds of parity_random at F64_E16_D6_C4, 1,102,023 words, and of parity_random and parity_random_f16 at F16_E4_D4_C1, 987,251 words each), every kind of action in every run, up to 53,666 crossings | `make sweep SEEDS=1-50 SWEEP_RUNS='^parity_random(_f16)?$' SWEEP_BUILDS='own F16_E4_D4_C1'` |
 | Cells of parity per engine | about 120 | 88 more per engine in the whole build (1,803 for one engine), 129 more for the engine synthesized alone (1,691 to 1,820) | `make synth`, and the flow's synthesis of `ETN_UNIT=engine` |
-| Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,363 of 1,363 (100 %), branches 710 of 711 (99.9 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; missed is one arm of the constant function err_offset of etn_regs, which Verilator instruments but folds into its constant calls; checkers apart 650 of 650 lines, 296 of 297 branches | `make coverage` |
-| Cover points of the test plan | every point hit | 83 of 83 hit, the 15 of parity scrubbing among them | `make coverage` |
-| Formal proofs | every proof passes | 34 of 34 pass: 22 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 8 cover tasks, 1,344 s in the CI run below | `make formal` |
+| Line and branch coverage of the shipped RTL | at least 90 % each | lines 1,372 of 1,372 (100 %), branches 716 of 717 (99.9 %), one branch arm excluded (the swap cause TARGET, see Known issues) beyond constant functions; missed is one arm of the constant function err_offset of etn_regs, which Verilator instruments but folds into its constant calls; checkers apart 679 of 679 lines, 307 of 308 branches | `make coverage` |
+| Cover points of the test plan | every point hit | 86 of 86 hit, the 15 of parity scrubbing among them | `make coverage` |
+| Formal proofs | every proof passes | 34 of 34 pass: 22 unbounded (k-induction or PDR), 4 bounded spy-frame proofs (50 to 64 cycles), 8 cover tasks, 613 s in the CI run below | `make formal` |
 | Planted faults | every row caught or proved equivalent | 56 rows (two retired): 51 caught, 3 proved equivalent (m01, m42, m46), 2 waived by argument (m10, m11); m62 of the parity draw survived its first run and is caught since the window run has windows of one BX | `make mutants` |
-| CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | not measured in this version: its run beside the layouts was stopped twice to leave them memory, after lint and elab had passed and formal had passed 32 of 34 proofs, the other two killed by the lack of memory and passed when run again. Release 1.2 took 3,016 s with four layouts beside it and 11,159 CPU-s | `bash .ci/run` |
+| CI run on a clean clone with an empty HOME, 8 cores | at most 30 minutes, at most 200 CPU-minutes | 757 s and 5,459 CPU-s (91 CPU-minutes) on commit 66e6b14, with no layout beside it | `bash .ci/run` |
 | Standard cells outside RAM macros, default build | at most 60,000 | 59,212 (58,954 in release 1.2, 56,290 before parity scrubbing), 303 RAM macros | `make synth` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | +377 ps before placement, no wire parasitics, 0 failing of 15,173 endpoints | `make synth` |
 | Gate-level runs of F16_E4_D4_C1, synthesized netlist | every word right | 419 words of background, and 1,519 words across a model bank swap (90 of bank 0, 1,429 of bank 1), 0 failures | `make gate` |
 | Reset from X, F16_E4_D4_C1 netlist in Icarus | every control output known | 1,190 checks passed in 82 cycles | `make gate` |
-| Layout of the default build unit by unit, and of the whole binning unit | every unit routed, no DRC, no negative slack at WC and BC | 10 of 12 units pass on the RTL of this version with the minimum port delays that add up to zero across each boundary: every unit but the engine and the bin banks, the lane as the block of the binning layout (Etna-BDT measured results, section 3.2). Worst slack +17.0 ps setup (event input, WC) and +6.6 ps hold (score reduction, BC). The engine and the bin banks meet setup and hold after global routing, and their detailed routing did not finish. The whole binning unit passes over its eight lane blocks on the RTL of this version, WC setup +333.8 ps and hold +25.7 ps, BC setup +529.5 ps and hold +15.4 ps, 0 DRC (section 3.4) | `make pnr`, `make pnr-binning_hier` |
-| Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | 9 of 9 laid-out units with a control output pass in 108 cycles each on their layouts of this version; the bin banks pass from their synthesized netlist (300 checks) and the whole binning unit over its lane blocks (200 checks); the binning lane and the engine have no reset or control output | `make gate-units`, `dv/gate/run_gate_units.py --netlist` for binning and `--stage synth` for the bin banks |
+| Layout of the default build unit by unit, and of the whole binning unit | every unit routed, no DRC, no negative slack at WC and BC | 12 of 12 units pass on the RTL of this version with the minimum port delays that add up to zero across each boundary (Etna-BDT measured results, section 3.2). Worst slack +17.0 ps setup (event input, WC) and +6.6 ps hold (score reduction, BC). The whole binning unit passes over its eight lane blocks on the RTL of this version, WC setup +333.8 ps and hold +25.7 ps, BC setup +529.5 ps and hold +15.4 ps, 0 DRC (section 3.4) | `make pnr`, `make pnr-binning_hier` |
+| Reset from X, routed unit netlists in Icarus | every control output at its reset value and known after reset | 10 of 10 units with a control output pass in 108 cycles each on their layouts of this version, and the whole binning unit over its lane blocks (200 checks); the binning lane and the engine have no reset or control output | `make gate-units`, `dv/gate/run_gate_units.py --netlist` for binning |
 
 ## Releases
 
@@ -166,8 +165,7 @@ nearest to each change were run alone and pass.
 |---|---|
 | 1.1 | The RTL of commit 4c17e29 with two model banks, every unit and the whole binning unit laid out at the shipped size. |
 | 1.2 | The RTL of commit ab82976: parity scrubbing of the node tables added to release 1.1, with the units it changed and the whole binning unit laid out again. |
-
-This version mends release 1.2 (the SLOTS check of the loader, the spy ring after SPY_FRAMES grows, playback requests for lines already taken, two bound checkers and the checkers that reached across a reset) and gives the unit ports minimum delays that add up to zero across each boundary. It is not a release, because the engine and the bin banks were not laid out again (known issues).
+| 1.3 | The RTL of commit 66e6b14: release 1.2 mended (the SLOTS check of the loader, the spy ring after SPY_FRAMES grows, playback requests for lines already taken, two bound checkers and the checkers that reached across a reset), with unit port minimum delays that add up to zero across each boundary, and every unit and the whole binning unit laid out again. The 20-cycle mode of the interface specification, section 14, is not in it (known issues). |
 
 ## Known issues
 
@@ -175,14 +173,13 @@ Each row gives an open item of this version and its reason.
 
 | Open item | Reason |
 |---|---|
-| The engine and the bin banks have no layout of this version, and the lane was laid out only as the block of `make pnr-binning_hier`, not alone (`make pnr UNIT=bin_lane`). `make pnr` therefore does not pass for this version. | The detailed routing of the engine ran out of memory twice and that of the bin banks once, on a machine shared with other layouts and test runs. After global routing both meet setup and hold at WC and BC on estimated parasitics (Etna-BDT measured results, section 3.2). |
 | One engine with the parity checks, synthesized alone, grew by 129 cells against the plan's budget of about 120. | The check is an XOR tree with a one-bit registered result and the scrub control is shared, as planned. In the whole build (`make synth`) the engines grew by 88 cells each. |
 | The parity proof assumes even parity in every node row but the one it watches, and the scrub path proof checks one engine with no table writes, both at FEATURES 16 and DEPTH 4 and 5 only. | The proofs close by k-induction at that size. The drain rule that keeps writes away from a bank in use is proved by the bank proof. |
 | The bound checker of the fail bit (`a_fail_from_words`) takes each node word from the RAM read data of the slot's bank, picked by the bank bit of the level stage, and XORs it itself, so it still shares the RAM read with the design, that is its address and enable. At levels 0 to 2, whose two banks sit in one macro, that read data is the compared word itself. | The checker cannot read a table by an address of its own at its bind point. The scrub path proof checks the addresses of scrub crossings, and the top-level runs and the engine unit testbench check the values end to end. |
 | Under traffic (parity_live), a crossing in flight at a flip or restore of a node of its bank is accepted with or without the change in the class that the node decides, so which of the two the design gives is not checked. | The specification gives the cycles in which a crossing reads its bank, 11 to T_SCORE, and not the cycle in which each level reads its node. Every other class and word is compared exactly, and ERR_PARITY, the capture and the PERR bits of STATUS and IRQ_STATUS must follow the PERR that each word shows. |
 | ERR_PARITY is driven past 65,535 in one run only, saturate_f16 at F16_E4_D4_C1. It is read on its way up, at 65,535 and held there for at least 1,000 more failing crossings, then cleared in the cycle after an increment while saturated and in the cycle after that, and read again as it restarts. | A run needs 65,536 failing crossings after its last clear, so it is not repeated at the other builds. |
 | The m01 proof takes about 2,600 s on a loaded machine, above the 1,800 s that `make formal` gives it when it is named there. | `make mutants` gives it 5,400 s, and it passes there. |
-| CI has not been run on 2 cores, and at 186 CPU-minutes it needs at least 93 minutes there, against the limit of 120. | On 2 cores formal still runs four proofs at once beside test and mutants. The m01 proof alone takes about 29 minutes of one core, and the longest spy-frame proofs (up to about 1,400 CPU-s together) may come near the per-proof, per-build and per-run limits of 2,700 s, which were set on 8 cores. |
+| CI has not been run on 2 cores. At 91 CPU-minutes it needs at least 46 minutes there, against the limit of 120. | On 2 cores formal still runs four proofs at once beside test and mutants. The m01 proof alone took 745 s of one core in the CI run on 8 cores and about 2,600 s on a loaded machine, and the four bounded spy-frame proofs (1,253 s together in the CI run) may come near the per-proof, per-build and per-run limits of 2,700 s, which were set on 8 cores. |
 | The loader bound beside playback is checked loosely for loader reads that carry cut rows, and exactly for the reads after them. | The check counts a playback read only in cycles in which a loader read may go, and the specification does not give the phase of the lanes' cut reads, so the room of the cut queue is taken at its slowest. |
 | The branch of the TARGET cause of a swap cancelled at its boundary is excluded from coverage. | The cause cannot be reached through the registers (interface specification, section 12.4), and the bank proof rules it out. |
 | Of the counters of the register file, only ERR_STRAY is driven past 65,535 in `make test`, in saturate_f16 at F16_E4_D4_C1, with the same reads and clears as ERR_PARITY. Run alone from the instrumented build of `make test`, it reaches the line and branch arm of etn_regs where an error count saturates at its commit. The other ERR_* counters and SPY_SKIPPED are not driven to saturation. | Each counter needs a run of 65,536 errors of its own kind after its last clear. |
