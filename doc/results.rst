@@ -249,7 +249,7 @@ Unit              Cells  Macros  Core um2  Hold buffers  Minutes  make pnr
 ================  =====  ======  ========  ============  =======  ========
 etn_event_in      3,836       3     6,242         1,201       29  PASS
 etn_bin_lane      1,590       8    36,059           731        8  PASS
-etn_bin_bank      8,243       0    11,100           298       34  PASS
+etn_bin_bank      8,243       0    11,099           298       34  PASS
 etn_engine        6,863      13    44,046         1,307       28  PASS
 etn_score_reduce  2,700       3     3,579           274       23  PASS
 etn_decision      2,772       3     3,511           899       21  PASS
